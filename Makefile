@@ -1,0 +1,51 @@
+IW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+export IW_ROOT
+
+BUILD ?= $(IW_ROOT)/build
+VENV ?= $(BUILD)/venv
+PY := $(VENV)/bin/python
+export PY
+SEED ?= 1
+
+TOP := iw_ofdm_rx
+TOP_F := $(IW_ROOT)/rtl/$(TOP).f
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+# each unit and test folder adds its targets to these lists
+UNIT_TESTS :=
+TOP_TESTS :=
+FORMAL_JOBS :=
+
+include $(sort $(wildcard $(IW_ROOT)/dv/*/test.mk))
+include $(sort $(wildcard $(IW_ROOT)/formal/*/formal.mk))
+
+.PHONY: all pyenv lint elab test formal mutants synth pnr clean
+
+all: lint elab test
+
+pyenv: $(VENV)/.done
+
+$(VENV)/.done: $(IW_ROOT)/dv/requirements.txt
+	python3 -m venv --system-site-packages $(VENV)
+	$(VENV)/bin/pip install --quiet -r $<
+	touch $@
+
+lint:
+	$(VERILATOR) --lint-only -Wall -f $(TOP_F) $(IW_ROOT)/rtl/lint/verilator.vlt --top-module $(TOP)
+	$(SLANG) -f $(TOP_F) --top $(TOP) --error-limit=50
+
+elab:
+	mkdir -p $(BUILD)/elab
+	cd $(BUILD)/elab && $(YOSYS) -q -c $(IW_ROOT)/syn/elab.tcl
+
+test: pyenv
+	$(PY) $(IW_ROOT)/scripts/run_tests.py --known $(IW_ROOT)/doc/known_issues.rst $(UNIT_TESTS) $(TOP_TESTS)
+
+formal:
+	$(PY) $(IW_ROOT)/scripts/run_tests.py --known $(IW_ROOT)/doc/known_issues.rst $(FORMAL_JOBS)
+
+clean:
+	rm -rf $(BUILD)

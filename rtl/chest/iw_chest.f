@@ -1,0 +1,1 @@
+${IW_ROOT}/rtl/chest/iw_chest.sv

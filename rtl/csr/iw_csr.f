@@ -1,0 +1,1 @@
+${IW_ROOT}/rtl/csr/iw_csr.sv

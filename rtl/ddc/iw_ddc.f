@@ -1,0 +1,1 @@
+${IW_ROOT}/rtl/ddc/iw_ddc.sv

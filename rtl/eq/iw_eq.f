@@ -1,0 +1,1 @@
+${IW_ROOT}/rtl/eq/iw_eq.sv

@@ -1,0 +1,1 @@
+${IW_ROOT}/rtl/fe/iw_fe.sv

@@ -1,0 +1,1 @@
+${IW_ROOT}/rtl/fft/iw_fft.sv

@@ -1,0 +1,37 @@
+module iw_ram_2p #(
+  parameter int unsigned Depth = 1024,
+  parameter int unsigned Width = 32,
+  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+  input  logic             clk_i,
+  input  logic             rst_ni,
+  input  logic             we_i,
+  input  logic [AddrW-1:0] waddr_i,
+  input  logic [Width-1:0] wdata_i,
+  input  logic             re_i,
+  input  logic [AddrW-1:0] raddr_i,
+  output logic [Width-1:0] rdata_o
+);
+
+`include "iw_assert.svh"
+
+  logic [Width-1:0] mem_q[Depth];
+
+  always_ff @(posedge clk_i) begin
+    if (we_i) begin
+      mem_q[waddr_i] <= wdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (re_i) begin
+      rdata_o <= mem_q[raddr_i];
+    end
+  end
+
+  // the macro returns undefined data on a same-address collision
+  `IW_ASSERT(no_collision_a, !(we_i && re_i && (waddr_i == raddr_i)))
+  `IW_ASSERT(waddr_in_range_a, !we_i || (32'(waddr_i) < Depth))
+  `IW_ASSERT(raddr_in_range_a, !re_i || (32'(raddr_i) < Depth))
+
+endmodule

@@ -1,0 +1,1 @@
+${IW_ROOT}/rtl/sync/iw_sync.sv
