@@ -168,6 +168,9 @@ and interrupts.
    * - fft_drop
      - iw_fft
      - a completed symbol found both buffers busy and was dropped
+   * - fft_drop_data
+     - iw_fft
+     - with fft_drop, when the dropped symbol was a data symbol
    * - out_admit
      - iw_eq
      - a data symbol of the current epoch was admitted to the output buffer
@@ -179,8 +182,8 @@ and interrupts.
      - the last RE of a symbol left on the AXI4-Stream port
 
 iw_csr keeps a count of the data symbols of each carrier that are in flight:
-data_start adds one, and out_admit, out_drop and fft_drop of a data symbol
-each take one. A restart adds that count to the carrier's discard counter and
-clears it. When the count added is not zero, and on every fft_drop, iw_csr
+data_start adds one, and out_admit, out_drop and fft_drop_data each take
+one. A restart adds that count to the carrier's discard counter and
+clears it. When the count added is not zero, and on every fft_drop_data, iw_csr
 pulses gap_set for the carrier, and iw_eq sets the gap flag on the next
 symbol it delivers for that carrier.

@@ -51,6 +51,7 @@ module iw_ofdm_rx
   logic [NumCarriers-1:0] sync_data_start;
   logic [NumCarriers-1:0] sync_restart_req;
   logic [NumCarriers-1:0] fft_drop;
+  logic [NumCarriers-1:0] fft_drop_data;
   logic [NumCarriers-1:0] eq_admit;
   logic [NumCarriers-1:0] eq_drop;
   logic [NumCarriers-1:0] eq_delivered;
@@ -118,7 +119,8 @@ module iw_ofdm_rx
     .restart_i  (restart),
     .epoch_i    (epoch),
     .bin_o      (fft_bin),
-    .drop_o     (fft_drop)
+    .drop_o     (fft_drop),
+    .drop_data_o(fft_drop_data)
   );
 
   // channel estimation
@@ -163,6 +165,7 @@ module iw_ofdm_rx
       events[c].data_start      = sync_data_start[c];
       events[c].restart_req     = sync_restart_req[c];
       events[c].fft_drop        = fft_drop[c];
+      events[c].fft_drop_data   = fft_drop_data[c];
       events[c].out_admit       = eq_admit[c];
       events[c].out_drop        = eq_drop[c];
       events[c].delivered       = eq_delivered[c];

@@ -191,6 +191,7 @@ package iw_pkg;
     logic data_start;
     logic restart_req;
     logic fft_drop;
+    logic fft_drop_data;
     logic out_admit;
     logic out_drop;
     logic delivered;

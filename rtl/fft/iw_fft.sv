@@ -8,12 +8,14 @@ module iw_fft
   input  logic [NumCarriers-1:0]               restart_i,
   input  epoch_t [NumCarriers-1:0]             epoch_i,
   output bin_t                                 bin_o,
-  output logic [NumCarriers-1:0]               drop_o
+  output logic [NumCarriers-1:0]               drop_o,
+  output logic [NumCarriers-1:0]               drop_data_o
 );
 
 `include "iw_assert.svh"
 
   assign bin_o  = '0;
   assign drop_o = '0;
+  assign drop_data_o = '0;
 
 endmodule
