@@ -49,3 +49,9 @@ formal:
 
 clean:
 	rm -rf $(BUILD)
+
+# units whose share of the mutant table runs in CI
+MUTANT_UNITS ?=
+
+mutants: pyenv
+	cd $(IW_ROOT) && $(PY) scripts/mutants.py run --jobs 4 $(MUTANT_UNITS)
