@@ -64,11 +64,15 @@ symbol. Every symbol of a carrier in acquire or track is delivered: S, R and
 data. A restart may end a symbol early, and such a partial symbol is discarded
 by iw_fft.
 
-tag.win_offset is the window position of the symbol relative to where the
-framer would have placed it without slips and timing correction, in samples
-with 8 fraction bits, modulo 256 samples. Its integer part moves by one sample
-per slip, and its fraction is the timing loop's estimate of the sampling drift
-at the symbol's window start. Only differences between two symbols of one
+The window delay tau of a symbol is the start of its FFT window minus the
+start of the useful part of the received symbol, in samples. A window placed
+16 samples early in the prefix has tau = -16, and a window that starts one
+sample later turns bin k by k/1,024 of a turn.
+
+tag.win_offset is the framer's estimate of tau + 16 for the symbol, in samples
+with 8 fraction bits, modulo 256 samples. A slip that moves the window one
+sample later adds one to it, and between slips it follows the timing loop's
+estimate of the sampling drift. Only differences between two symbols of one
 carrier are used.
 
 Bins
@@ -102,12 +106,14 @@ Measurements
 
 iw_chest pulses track_meas_t once per data symbol (from_ref low) with the
 common phase increment from the previous stored symbol of the carrier, with
-the rotations of slips and of the bin shift removed, and delay, the change of
-window delay since that symbol in samples with 8 fraction bits. After every R
-that passed, it pulses one measurement with from_ref high, whose delay is the
-absolute delay of R's window from the phase slope of R times the conjugate
-Zadoff-Chu values, and whose phase_inc is zero. Phases are in units of
-2^-16 turn.
+the rotations of the window-offset difference and of the bin shift removed,
+and delay, the change of tau since that symbol minus the difference of the
+two symbols' win_offset. This is the residual that the framer's estimate did
+not predict, in samples with 8 fraction bits. After every R that passed, it
+pulses one measurement with from_ref high, whose delay is the absolute tau of
+R's window from the phase slope of R times the conjugate Zadoff-Chu values
+(-16.0 for a window placed as intended on a single-ray channel), and whose
+phase_inc is zero. Phases are in units of 2^-16 turn.
 
 Resource elements
 -----------------

@@ -121,3 +121,6 @@ two's complement ADC. The specified operating range is:
      - -50 to +50 ppm
    * - Composite RMS level at the ADC
      - -24 to -12 dBFS
+
+A level in dBFS is the RMS of the real IF signal relative to that of a
+full-scale sine, so a sine of amplitude 2,048 LSB is 0 dBFS.
