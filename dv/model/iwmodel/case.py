@@ -1,0 +1,99 @@
+import json
+import math
+
+from . import waveform as wf
+
+CLOCKS_PER_SYMBOL = 4 * wf.SYM_LEN
+
+# register defaults used when a case leaves a field out
+DEFAULT_CFG = {
+    "det_threshold": 0x6000,
+    "fail_limit": 3,
+    "freq_kp": 15,
+    "freq_ki": 4,
+    "time_kp": 2,
+    "time_ki": 6,
+    "interp_set": 1,
+}
+
+DEFAULT_CARRIER = {
+    "enable": True,
+    "n_data": 4,
+    "cfo_spacings": 0.0,
+    "sco_ppm": 0.0,
+    "snr_db": None,
+    "level_dbfs": -20.0,
+    "channel": None,
+    "start_sample": 20000,
+    "modulation": "qpsk",
+}
+
+TWO_RAY = [[0, 1.0, 0.0], [24, 0.35, -0.35]]
+
+
+def load(path, frames=None):
+    with open(path, encoding="utf-8") as handle:
+        case = json.load(handle)
+    if frames is not None:
+        case["n_frames"] = frames
+    case.setdefault("seed", 1)
+    case.setdefault("n_frames", 3)
+    case.setdefault("tail_symbols", 8)
+    case.setdefault("stall", {"mode": "none"})
+    case.setdefault("targets", {})
+    ids = set()
+    for carrier in case["carriers"]:
+        for key, value in {**DEFAULT_CARRIER, **DEFAULT_CFG}.items():
+            carrier.setdefault(key, value)
+        if carrier["channel"] == "two_ray":
+            carrier["channel"] = TWO_RAY
+        if carrier["id"] in ids or not 0 <= carrier["id"] <= 3:
+            raise ValueError(f"bad carrier id {carrier['id']}")
+        ids.add(carrier["id"])
+        retune = carrier.get("retune")
+        if retune:
+            for key in list(DEFAULT_CARRIER) + list(DEFAULT_CFG):
+                if key not in retune and key != "start_sample":
+                    retune[key] = carrier[key]
+            retune.setdefault("start_sample", carrier["start_sample"])
+    return case
+
+
+def segments(carrier):
+    """Transmitted signals a carrier is tuned to, in order."""
+    segs = [dict(carrier, clock_from=0, clock_to=None)]
+    retune = carrier.get("retune")
+    if retune:
+        segs[0]["clock_to"] = retune["clock"]
+        segs.append(dict(retune, id=carrier["id"], clock_from=retune["clock"], clock_to=None))
+    return segs
+
+
+def frame_samples(seg):
+    return wf.frame_len(seg["n_data"]) * wf.OVERSAMPLE * (1 + seg["sco_ppm"] * 1e-6)
+
+
+def n_clocks(case):
+    if "clocks" in case:
+        return int(case["clocks"])
+    end = 0
+    for carrier in case["carriers"]:
+        for seg in segments(carrier):
+            if seg["enable"]:
+                end = max(end, seg["start_sample"] + case["n_frames"] * frame_samples(seg))
+    return int(math.ceil(end / 4)) + case["tail_symbols"] * CLOCKS_PER_SYMBOL
+
+
+def cfg_fields(seg):
+    return [
+        int(bool(seg["enable"])),
+        wf.center_word(seg["center_hz"]),
+        seg["n_data"],
+        seg["det_threshold"],
+        seg["fail_limit"],
+        seg["freq_kp"],
+        seg["freq_ki"],
+        seg["time_kp"],
+        seg["time_ki"],
+        seg["interp_set"],
+    ]

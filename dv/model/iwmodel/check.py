@@ -1,0 +1,332 @@
+"""Checks the testbench output of one case against the transmitted values.
+
+DIR/axis.txt    cycle tdata_hex tuser_hex tlast, one line per transfer; cycle
+                counts adc.hex lines
+DIR/counters.txt  register name and value per line, read at the end
+"""
+import argparse
+import os
+import re
+import sys
+
+import numpy as np
+
+from . import case as cases
+from . import waveform as wf
+
+OUT_ONE = 512
+LATENCY_CLOCKS = 6 * cases.CLOCKS_PER_SYMBOL
+
+
+def signed(value, bits):
+    return value - (1 << bits) if value & (1 << (bits - 1)) else value
+
+
+def read_axis(path):
+    rows = []
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            parts = line.split()
+            if not parts:
+                continue
+            if len(parts) != 4:
+                raise ValueError(f"{path}:{number}: cannot parse '{line.strip()}'")
+            rows.append((int(parts[0]), int(parts[1], 16), int(parts[2], 16), int(parts[3])))
+    return rows
+
+
+def read_counters(path):
+    counters = {}
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            parts = line.split()
+            if not parts:
+                continue
+            if len(parts) != 2:
+                raise ValueError(f"{path}:{number}: cannot parse '{line.strip()}'")
+            counters[parts[0]] = int(parts[1], 0)
+    return counters
+
+
+def carrier_counter(counters, cid, words):
+    """Sum of the counters of one carrier whose name holds one of the words."""
+    total = 0
+    for name, value in counters.items():
+        lower = name.lower()
+        if not re.search(rf"(^|[^0-9])c(arrier)?_?{cid}([^0-9]|$)|\[{cid}\]|_{cid}$", lower):
+            continue
+        if any(word in lower for word in words):
+            total += value
+    return total
+
+
+class Symbol:
+    def __init__(self, rows):
+        cycle, _, user, _ = rows[0]
+        self.cycle = cycle
+        self.end_cycle = rows[-1][0]
+        self.carrier = user & 3
+        self.frame = (user >> 2) & 0xFF
+        self.index = (user >> 10) & 0xFF
+        self.gap = bool((user >> 29) & 1)
+        self.errors = []
+        data = np.array([r[1] for r in rows], dtype=np.int64)
+        users = np.array([r[2] for r in rows], dtype=np.int64)
+        lasts = np.array([r[3] for r in rows])
+        i = data & 0xFFF
+        q = (data >> 12) & 0xFFF
+        i = np.where(i >= 2048, i - 4096, i)
+        q = np.where(q >= 2048, q - 4096, q)
+        self.values = (i + 1j * q) / OUT_ONE
+        self.reliability = (data >> 24) & 0xFF
+        self.v = (users >> 18) & 0x3FF
+        self.pilot = ((users >> 28) & 1).astype(bool)
+        if len(rows) != wf.NUM_ACTIVE:
+            self.errors.append(f"{len(rows)} transfers")
+        elif not np.array_equal(self.v, wf.V[wf.ACTIVE]):
+            self.errors.append("v order")
+        if lasts[-1] != 1 or lasts[:-1].any():
+            self.errors.append("tlast placement")
+        if np.any((users & 0x3FFFF) != (user & 0x3FFFF)) or np.any((users >> 29) != (user >> 29)):
+            self.errors.append("tags change within symbol")
+
+
+def split_symbols(rows):
+    symbols, start = [], 0
+    for n, row in enumerate(rows):
+        if row[3] or n - start + 1 == wf.NUM_ACTIVE:
+            symbols.append(Symbol(rows[start:n + 1]))
+            start = n + 1
+    if start < len(rows):
+        symbols.append(Symbol(rows[start:]))
+    return symbols
+
+
+def load_segments(expected, cid):
+    segs = []
+    s = 0
+    while f"c{cid}s{s}_n_data" in expected:
+        p = f"c{cid}s{s}_"
+        if int(expected[p + "enable"]):
+            segs.append({
+                "n_data": int(expected[p + "n_data"]),
+                "values": expected[p + "values"],
+                "pilot": expected[p + "pilot"],
+                "frame_start": expected[p + "frame_start"],
+                "clock_from": int(expected[p + "clock_from"]),
+                "clock_to": int(expected[p + "clock_to"]),
+            })
+        s += 1
+    return segs
+
+
+def error_power(symbol, seg, frame):
+    ref = seg["values"][frame, symbol.index]
+    data = ~seg["pilot"][symbol.index]
+    return np.sum(np.abs(symbol.values[data] - ref[data]) ** 2) / np.sum(np.abs(ref[data]) ** 2)
+
+
+def best_frame(symbol, seg):
+    if symbol.index >= seg["n_data"] or len(symbol.values) != wf.NUM_ACTIVE:
+        return None, np.inf
+    errors = [error_power(symbol, seg, f) for f in range(len(seg["values"]))]
+    frame = int(np.argmin(errors))
+    return frame, errors[frame]
+
+
+def symbol_end_clock(seg, frame, index, sco_ppm):
+    length = wf.SYM_LEN * wf.OVERSAMPLE * (1 + sco_ppm * 1e-6)
+    return (seg["frame_start"][frame] + (index + 3) * length) / 4
+
+
+class CarrierResult:
+    def __init__(self):
+        self.lost = 0
+        self.delivered = 0
+        self.err = 0.0
+        self.ref = 0.0
+        self.failures = []
+        self.skips = []
+        self.gaps = 0
+        self.beyond = 0
+
+
+def check_carrier(cid, symbols, segs, sco_ppm, clocks):
+    res = CarrierResult()
+    seg_index = 0
+    pos = None
+    first_tag = None
+    for sym in symbols:
+        res.delivered += 1
+        res.gaps += sym.gap
+        for err in sym.errors:
+            res.failures.append(f"symbol at cycle {sym.cycle}: {err}")
+        seg = segs[seg_index]
+        expected_pos = None
+        if pos is not None:
+            frame, index = pos
+            index += 1
+            if index == seg["n_data"]:
+                frame, index = frame + 1, 0
+            expected_pos = (frame, index)
+
+        # a retune moves on to the next transmitted signal
+        if seg_index + 1 < len(segs) and sym.cycle >= segs[seg_index + 1]["clock_from"]:
+            nxt = segs[seg_index + 1]
+            frame_next, err_next = best_frame(sym, nxt)
+            err_cur = np.inf
+            if expected_pos and expected_pos[0] < len(seg["values"]) and sym.index == expected_pos[1]:
+                err_cur = error_power(sym, seg, expected_pos[0])
+            if err_next < err_cur:
+                seg_index += 1
+                seg = nxt
+                pos = None
+                expected_pos = None
+
+        if pos is None:
+            frame, err = best_frame(sym, seg)
+            if frame is None:
+                res.failures.append(f"cannot align symbol at cycle {sym.cycle}")
+                continue
+            first_tag = (sym.frame - frame) % 256
+            if sym.frame != 0:
+                res.failures.append(f"first frame counter {sym.frame}, expected 0")
+            if sym.index != 0 and seg_index == 0:
+                res.failures.append(f"first delivered data index {sym.index}, expected 0")
+            pos = (frame, sym.index)
+        else:
+            frame = (sym.frame - first_tag) % 256
+            while frame < expected_pos[0] - 128:
+                frame += 256
+            pos = (frame, sym.index)
+            skipped = count_between(expected_pos, pos, seg["n_data"])
+            if skipped < 0:
+                res.failures.append(f"symbol at cycle {sym.cycle} out of order "
+                                    f"(frame {pos[0]} index {pos[1]}, expected {expected_pos})")
+                pos = expected_pos
+                continue
+            if skipped:
+                res.skips.append((sym.cycle, skipped, sym.gap))
+                res.lost += skipped
+                if not sym.gap:
+                    res.failures.append(f"{skipped} symbols missing before cycle {sym.cycle} "
+                                        "without gap flag")
+            elif sym.gap and seg_index == 0:
+                res.failures.append(f"gap flag at cycle {sym.cycle} without a missing symbol")
+        frame, index = pos
+        if index >= seg["n_data"]:
+            res.failures.append(f"symbol at cycle {sym.cycle} has data index {index}")
+            continue
+        if frame >= len(seg["values"]):
+            # the framer runs on in track after the transmission ends
+            res.beyond += 1
+            continue
+        if not np.array_equal(sym.pilot, seg["pilot"][index]):
+            res.failures.append(f"pilot flags wrong at cycle {sym.cycle}")
+        ref = seg["values"][frame, index]
+        data = ~seg["pilot"][index]
+        res.err += np.sum(np.abs(sym.values[data] - ref[data]) ** 2)
+        res.ref += np.sum(np.abs(ref[data]) ** 2)
+
+    # symbols of the last signal that should have left before the end
+    if pos is not None and seg_index == len(segs) - 1:
+        seg = segs[seg_index]
+        frame, index = pos
+        while True:
+            index += 1
+            if index == seg["n_data"]:
+                frame, index = frame + 1, 0
+            if frame >= len(seg["values"]):
+                break
+            if symbol_end_clock(seg, frame, index, sco_ppm) + LATENCY_CLOCKS > clocks:
+                break
+            res.lost += 1
+            res.skips.append((None, 1, False))
+    elif pos is None:
+        res.failures.append("no symbol delivered")
+    return res
+
+
+def count_between(a, b, n_data):
+    return (b[0] * n_data + b[1]) - (a[0] * n_data + a[1])
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--dir", required=True)
+    args = parser.parse_args(argv)
+    ok = True
+    try:
+        expected = dict(np.load(os.path.join(args.dir, "expected.npz")))
+        case = cases.load(args.case)
+        rows = read_axis(os.path.join(args.dir, "axis.txt"))
+        counters = read_counters(os.path.join(args.dir, "counters.txt"))
+    except (OSError, ValueError, KeyError) as exc:
+        print(f"RESULT check FAIL cannot read inputs: {exc}")
+        return 1
+    targets = case["targets"]
+    clocks = int(expected["clocks"])
+    symbols = split_symbols(rows)
+    by_carrier = {}
+    for sym in symbols:
+        by_carrier.setdefault(sym.carrier, []).append(sym)
+    ids = [c["id"] for c in case["carriers"] if c["enable"] or c.get("retune")]
+    for cid in sorted(by_carrier):
+        if cid not in ids:
+            print(f"RESULT carrier {cid} FAIL {len(by_carrier[cid])} symbols from a disabled carrier")
+            ok = False
+    for carrier in case["carriers"]:
+        cid = carrier["id"]
+        segs = load_segments(expected, cid)
+        if not segs:
+            continue
+        res = check_carrier(cid, by_carrier.get(cid, []), segs, carrier["sco_ppm"], clocks)
+        drops = carrier_counter(counters, cid, ("drop", "discard"))
+        evm = 10 * np.log10(res.err / res.ref) if res.ref > 0 and res.err > 0 else -np.inf
+        if res.ref == 0:
+            evm = np.inf
+        print(f"MEASURED symbols_delivered carrier {cid} {res.delivered}")
+        print(f"MEASURED lost_symbols carrier {cid} {res.lost}")
+        print(f"MEASURED gap_flags carrier {cid} {res.gaps}")
+        print(f"MEASURED symbols_after_transmission carrier {cid} {res.beyond}")
+        print(f"MEASURED drop_counters carrier {cid} {drops}")
+        print(f"MEASURED evm_db carrier {cid} {evm:.2f}")
+        failures = list(res.failures)
+        if "evm_db_max" in targets and not evm <= targets["evm_db_max"]:
+            failures.append(f"EVM {evm:.2f} dB above {targets['evm_db_max']} dB")
+        key = f"c{cid}_float_evm_db"
+        if "float_margin_db" in targets:
+            if key not in expected:
+                failures.append("no double-precision reference EVM in expected.npz")
+            else:
+                ref = float(expected[key])
+                print(f"MEASURED evm_vs_float_db carrier {cid} {evm - ref:.2f}")
+                if not evm <= ref + targets["float_margin_db"]:
+                    failures.append(f"EVM {evm:.2f} dB more than {targets['float_margin_db']} dB "
+                                    f"above the double-precision {ref:.2f} dB")
+        if targets.get("drops_expected"):
+            if res.lost and not drops:
+                failures.append(f"{res.lost} symbols missing but drop counters are zero")
+        elif "lost_symbols_max" in targets and res.lost > targets["lost_symbols_max"]:
+            failures.append(f"{res.lost} lost symbols")
+        if res.lost and not drops:
+            failures.append("symbols missing with zero drop and discard counters")
+        if res.gaps and not drops:
+            failures.append("gap flags with zero drop and discard counters")
+        for cycle, count, gap in res.skips[:10]:
+            where = "at end of run" if cycle is None else f"before cycle {cycle}"
+            print(f"  carrier {cid}: {count} missing {where}, gap flag {int(gap)}")
+        verdict = "PASS" if not failures else "FAIL"
+        print(f"RESULT carrier {cid} {verdict}" + ("" if not failures else ": " + "; ".join(failures[:5])))
+        ok &= not failures
+    if targets.get("drops_expected") and not any(
+            carrier_counter(counters, c["id"], ("drop",)) for c in case["carriers"]):
+        print("RESULT drops FAIL: overflow case produced no drop")
+        ok = False
+    print(f"RESULT check {'PASS' if ok else 'FAIL'}")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,336 @@
+import numpy as np
+from scipy import signal
+
+from . import case as cases
+from . import waveform as wf
+
+K = (wf.V - wf.DC).astype(float)
+CP_K = wf.CONT_PILOTS - wf.DC
+UPPER = wf.CONT_PILOTS > wf.DC
+GRID_V = 1 + 3 * np.arange(256)
+GRID_K = GRID_V - wf.DC
+WINDOW_ADVANCE = 16
+SEGMENT = 5
+SHIFTS = (-4, -2, 0, 2, 4)
+MEAN_K = np.mean(np.abs(CP_K))
+
+
+# front end
+def halfband(numtaps, stop_hz, fs):
+    return signal.remez(numtaps, [0, wf.HALF_BW, stop_hz, fs / 2], [1, 0], fs=fs) * 2
+
+
+def frontend_ideal(adc, center_hz):
+    n = np.arange(len(adc))
+    z = adc * np.exp(-2j * np.pi * np.mod(center_hz / wf.FS_ADC * n, 1.0)) * 2
+    h = signal.firwin(16 * 48 + 1, 9.6e6, fs=wf.FS_ADC, window=("kaiser", 11.0))
+    y = signal.upfirdn(h, z, down=16)
+    delay = (len(h) - 1) // 2
+    return y, delay / 16.0
+
+
+def baseband(adc, center_hz, frontend="ideal"):
+    return frontend_ideal(adc, center_hz)
+
+
+# interpolation rows
+def wiener_row(offset, taps, max_delay):
+    # grid spacing 3 bins; correlation of a uniform delay profile in +-max_delay samples
+    pos = 3.0 * np.asarray(taps, float)
+
+    def corr(dv):
+        return np.sinc(2 * max_delay * dv / wf.FFT_N)
+
+    r_pp = corr(pos[:, None] - pos[None, :]) + 1e-3 * np.eye(len(pos))
+    r_p = corr(pos - offset)
+    return np.linalg.solve(r_pp, r_p)
+
+
+INTERP_SETS = {0: (2, None), 1: (4, 48), 2: (6, 96), 3: (8, 144)}
+
+
+def interp_matrix(interp_set):
+    """Maps the 256 grid values to the 769 bins v."""
+    n_taps, max_delay = INTERP_SETS[interp_set]
+    mat = np.zeros((wf.NUM_V, 256))
+    for v in range(wf.NUM_V):
+        g0 = (v - 1) // 3
+        d = v - 1 - 3 * g0
+        lo = g0 - (n_taps // 2 - 1)
+        lo = min(max(lo, 0), 256 - n_taps)
+        taps = np.arange(lo, lo + n_taps)
+        offset = (v - 1) / 3.0
+        if max_delay is None:
+            x0 = taps[0]
+            frac = offset - x0
+            mat[v, x0] = 1 - frac
+            mat[v, x0 + 1] = frac
+        else:
+            mat[v, taps] = wiener_row(3 * (offset - taps[0]), taps - taps[0], max_delay)
+    return mat
+
+
+# synchronization
+def correlate(r):
+    prod = r[:-512] * np.conj(r[512:])
+    energy = np.abs(r) ** 2
+    cp = np.concatenate([[0], np.cumsum(prod)])
+    ce = np.concatenate([[0], np.cumsum(energy)])
+    n = len(r) - 1024
+    p = cp[512:512 + n] - cp[:n]
+    e = (ce[1024:1024 + n] - ce[:n]) / 2
+    return p, e
+
+
+def detect(r, start, threshold=0.5):
+    p, e = correlate(r)
+    metric = np.abs(p) ** 2 / np.maximum(e, 1e-12) ** 2
+    floor = np.max(e) * 1e-3
+    above = np.nonzero((metric[start:] > threshold) & (e[start:] > floor))[0]
+    if not len(above):
+        return None
+    first = start + above[0]
+    window = metric[first:first + 256]
+    plateau = np.nonzero(window > 0.9 * window.max())[0]
+    mid = first + (plateau[0] + plateau[-1]) / 2.0
+    mid_i = int(round(mid))
+    frac = -np.angle(p[mid_i]) / np.pi
+    return mid_i + 64, frac
+
+
+def integer_search(y_r, lead=40):
+    # the ramp matches the lead of the first R window
+    z = wf.zc_values() * np.exp(-2j * np.pi * lead * (wf.V - wf.DC) / wf.FFT_N)
+    scores = []
+    for s in SHIFTS:
+        prod = np.zeros(wf.NUM_V, complex)
+        v = wf.V[wf.ACTIVE]
+        prod[v] = y_r(v + s) * np.conj(z[v])
+        total = 0.0
+        for lo in range(0, wf.NUM_V - SEGMENT + 1, SEGMENT):
+            seg = np.arange(lo, lo + SEGMENT)
+            if wf.DC in seg:
+                continue
+            total += abs(prod[seg].sum()) ** 2
+        scores.append(total)
+    order = np.argsort(scores)[::-1]
+    return SHIFTS[order[0]], scores[order[0]] / max(scores[order[1]], 1e-30)
+
+
+class Symbol:
+    def __init__(self, frame, index, values, cycle):
+        self.frame = frame
+        self.index = index
+        self.values = values
+        self.cycle = cycle
+        self.gap = False
+        self.errors = []
+        self.pilot = wf.pilot_mask(index)[wf.ACTIVE]
+
+
+class FloatRx:
+    def __init__(self, n_data, interp_set=1, freq_kp=15, freq_ki=4, time_kp=2, time_ki=6):
+        self.n_data = n_data
+        self.interp = interp_matrix(interp_set)
+
+        # a shift of 15 disables its path
+        def gain(shift):
+            return 0.0 if shift >= 15 else 2.0 ** -shift
+
+        self.freq_kp = gain(freq_kp)
+        self.freq_ki = gain(freq_ki)
+        self.time_kp = gain(time_kp)
+        self.time_ki = gain(time_ki)
+        self.trace = []
+
+    def run(self, r, first_sample=1200):
+        found = detect(r, first_sample)
+        if found is None:
+            return []
+        start, frac = found
+        word_frac = frac / wf.FFT_N
+        freq_int = 0.0
+        freq = word_frac
+
+        # framer starts 24 samples early, the timing loop slips it into place
+        pos = start - wf.CP_LEN - 24 + wf.SYM_LEN
+        slot = 1
+        theta = 0.0
+        slips = 0
+        tau = 0.0
+        drift = 0.0
+        rho = 0.0
+        q = 0
+        zc = wf.zc_values()
+        pilots = wf.pilot_values()
+        stored = []
+        frame = 0
+        pending = []
+        while pos + wf.SYM_LEN + 2 < len(r):
+            kind = slot % (self.n_data + 2)
+            n = np.arange(wf.SYM_LEN)
+            rot = r[pos:pos + wf.SYM_LEN] * np.exp(-1j * (theta + 2 * np.pi * freq * n))
+            theta = np.mod(theta + 2 * np.pi * freq * wf.SYM_LEN, 2 * np.pi)
+            win = rot[wf.CP_LEN - WINDOW_ADVANCE:wf.CP_LEN - WINDOW_ADVANCE + wf.FFT_N]
+            bins = np.fft.fft(8 * win) / 32
+            w_off = slips - drift
+
+            def y_at(v, shift):
+                return bins[(np.asarray(v) - wf.DC + shift) % wf.FFT_N]
+
+            if kind == 1:
+                if slot == 1:
+                    shift, ratio = integer_search(lambda v: y_at(v, q))
+                    q += shift
+                    self.trace.append(("rsearch", shift, ratio))
+                y = y_at(wf.V, q)
+                stored.append({"kind": "R", "y": y, "w": w_off, "frame": frame, "q": q,
+                               "x": zc, "cycle": pos * 4})
+                if slot == 1:
+                    g = y[GRID_V] * np.conj(zc[GRID_V])
+                    slope = np.angle(np.sum(g[1:] * np.conj(g[:-1]))) / (2 * np.pi)
+                    window_pos = slope * wf.FFT_N / 3
+                    tau += -WINDOW_ADVANCE - window_pos
+                    self.trace.append(("ref_delay", window_pos))
+            elif kind >= 2:
+                m = kind - 2
+                y = y_at(wf.V, q)
+                x = np.where(wf.pilot_mask(m), pilots, 0)
+                stored.append({"kind": "D", "m": m, "y": y, "w": w_off, "frame": frame, "q": q,
+                               "x": x, "cycle": pos * 4})
+                meas = self.measure(stored)
+                if meas is not None:
+                    pending.append((slot + 2, meas))
+
+            # loops act two slots after the measured symbol
+            for _, (inc, delay) in [p for p in pending if p[0] == slot + 1]:
+                u = 1.125 * inc / (2 * np.pi) / wf.SYM_LEN
+                freq_int += self.freq_ki * u
+                freq = word_frac + freq_int + self.freq_kp * u
+                err = -delay - rho
+                rho += self.time_ki * err
+                tau += self.time_kp * err
+                drift += self.time_kp * err
+            pending = [p for p in pending if p[0] > slot + 1]
+
+            # period start of the next slot
+            period = wf.SYM_LEN
+            tau += rho
+            drift += rho
+            if tau >= 0.5:
+                period += 1
+                tau -= 1
+                slips += 1
+            elif tau < -0.5:
+                period -= 1
+                tau += 1
+                slips -= 1
+            pos += period
+            slot += 1
+            if kind == self.n_data + 1:
+                frame += 1
+        return self.equalize(stored)
+
+    def measure(self, stored):
+        cur = stored[-1]
+        prev = stored[-2] if len(stored) > 1 else None
+        if prev is None or prev["frame"] != cur["frame"]:
+            cur["phi"] = 0.0
+            return None
+        if prev["kind"] == "D" and prev["m"] != cur["m"] - 1:
+            cur["phi"] = prev.get("phi", 0.0)
+            return None
+        v = wf.CONT_PILOTS
+        ratio = (cur["y"][v] / cur["x"][v]) * np.conj(prev["y"][v] / prev["x"][v])
+        ratio *= np.abs(cur["x"][v]) * np.abs(prev["x"][v])
+        ratio *= np.exp(-2j * np.pi * CP_K * (cur["w"] - prev["w"]) / wf.FFT_N)
+        upper = ratio[UPPER].sum()
+        lower = ratio[~UPPER].sum()
+        total = upper + lower
+        dphi = np.angle(total)
+        prev.setdefault("phi", 0.0)
+        cur["phi"] = prev["phi"] + dphi
+        if prev["kind"] == "D":
+            energy = np.sum(np.abs(cur["y"][v]) ** 2) + np.sum(np.abs(prev["y"][v]) ** 2)
+            noise = max(0.0, energy - 2 * abs(total)) / 32
+            cur["noise"] = noise
+        delay = np.angle(upper * np.conj(lower)) / (2 * np.pi) * wf.FFT_N / (2 * MEAN_K)
+        distance = wf.SYM_LEN + round(cur["w"]) - round(prev["w"])
+        inc = np.angle(np.exp(1j * (dphi - 2 * np.pi * cur["q"] * distance / wf.FFT_N)))
+        return inc, delay
+
+    def equalize(self, stored):
+        out = []
+        noise_avg = None
+        by_frame = {}
+        for s in stored:
+            by_frame.setdefault(s["frame"], []).append(s)
+            if "noise" in s:
+                noise_avg = s["noise"] if noise_avg is None else noise_avg + (s["noise"] - noise_avg) / 16
+            s["noise_avg"] = noise_avg
+        for frame, syms in sorted(by_frame.items()):
+            ref = next((s for s in syms if s["kind"] == "R"), None)
+            data = {s["m"]: s for s in syms if s["kind"] == "D"}
+            for m, sym in sorted(data.items()):
+                grid = self.grid(sym, m, ref, data)
+                h = self.interp @ grid
+                y = sym["y"]
+                sigma = sym["noise_avg"] if sym["noise_avg"] is not None else 0.0
+                x = y * np.conj(h) / (np.abs(h) ** 2 + sigma)
+                out.append(Symbol(frame, m, x[wf.ACTIVE], sym["cycle"]))
+        return out
+
+    def pilot_estimate(self, sym, m_src, ref, data):
+        if m_src < 0:
+            if ref is None:
+                return None
+            g = ref["y"][GRID_V] * np.conj(wf.zc_values()[GRID_V])
+            return g, ref
+        src = data.get(m_src)
+        if src is None:
+            return None
+        return src["y"][GRID_V] / wf.pilot_values()[GRID_V], src
+
+    def grid(self, sym, m, ref, data):
+        out = np.zeros(256, complex)
+        phase = np.arange(256) % 4
+        for r in range(4):
+            sel = phase == r
+            m_e = m - ((m - r) % 4)
+            w = (m - m_e) / 4
+            earlier = self.pilot_estimate(sym, m_e, ref, data)
+            later = self.pilot_estimate(sym, m_e + 4, ref, data) if m_e < m and m_e + 4 < self.n_data else None
+            if later is None:
+                w = 0.0
+            if earlier is None:
+                w = 1.0
+            acc = np.zeros(sel.sum(), complex)
+            for est, weight in ((earlier, 1 - w), (later, w)):
+                if est is None or weight == 0:
+                    continue
+                values, src = est
+                turn = (sym["phi"] - src["phi"]) + GRID_K[sel] * (sym["w"] - src["w"]) / wf.FFT_N * 2 * np.pi
+                acc += weight * values[sel] * np.exp(1j * turn)
+            out[sel] = acc
+        return out
+
+
+def run_carrier(samples, seg, interp_set=None, frontend="ideal"):
+    r, _ = baseband(samples.astype(float), seg["center_hz"], frontend)
+    rx = FloatRx(seg["n_data"], seg["interp_set"] if interp_set is None else interp_set,
+                 seg["freq_kp"], seg["freq_ki"], seg["time_kp"], seg["time_ki"])
+    return rx.run(r), rx
+
+
+def reference_evm(samples, case, expected):
+    from . import check
+    result = {}
+    clocks = int(expected["clocks"])
+    for carrier in case["carriers"]:
+        segs = check.load_segments(expected, carrier["id"])
+        if not segs or carrier.get("retune"):
+            continue
+        symbols, _ = run_carrier(samples, carrier)
+        res = check.check_carrier(carrier["id"], symbols, segs, carrier["sco_ppm"], clocks)
+        result[carrier["id"]] = 10 * np.log10(res.err / res.ref) if res.ref else np.inf
+    return result

@@ -1,0 +1,119 @@
+"""Writes the vectors of one test case.
+
+Files in the output folder:
+  adc.hex       one line per clock, lanes 3..0 as 3 hex digits each, lane 0 oldest
+  carriers.txt  id enable center_word n_data det_threshold fail_limit
+                freq_kp freq_ki time_kp time_ki interp_set (decimal, 4 lines)
+  events.txt    clock followed by the carriers.txt fields, one line per retune;
+                the clock is the adc.hex line at which the new setting is applied
+  stall.txt     mode period stalled seed
+  expected.npz  transmitted values for the checker
+"""
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+from . import case as cases
+from . import waveform as wf
+
+
+def segment_signal(case, seg, index, n_samples):
+    seed = case["seed"]
+    cid = seg["id"]
+    rng = np.random.default_rng([seed, cid, index, 0])
+    bb, values, masks = wf.build_frames(case["n_frames"], seg["n_data"], seg["modulation"], rng)
+    bb = wf.apply_channel(bb, seg["channel"])
+    noise_rng = np.random.default_rng([seed, cid, index, 1])
+    x = wf.place(bb, seg["start_sample"], n_samples, seg["center_hz"],
+                 seg["cfo_spacings"] * wf.SPACING, seg["sco_ppm"], seg["level_dbfs"],
+                 seg["snr_db"], noise_rng)
+    starts = seg["start_sample"] + np.arange(case["n_frames"]) * cases.frame_samples(seg)
+    return x, values, masks, starts
+
+
+def build(case):
+    clocks = cases.n_clocks(case)
+    n_samples = 4 * clocks
+    total = np.zeros(n_samples)
+    expected = {"clocks": np.int64(clocks), "case": np.array(json.dumps(case))}
+    for carrier in case["carriers"]:
+        for index, seg in enumerate(cases.segments(carrier)):
+            prefix = f"c{carrier['id']}s{index}_"
+            expected[prefix + "clock_from"] = np.int64(seg["clock_from"])
+            expected[prefix + "clock_to"] = np.int64(-1 if seg["clock_to"] is None else seg["clock_to"])
+            expected[prefix + "n_data"] = np.int64(seg["n_data"])
+            expected[prefix + "enable"] = np.int64(seg["enable"])
+            if not seg["enable"]:
+                continue
+            x, values, masks, starts = segment_signal(case, seg, index, n_samples)
+            total += x
+            expected[prefix + "values"] = values
+            expected[prefix + "pilot"] = masks
+            expected[prefix + "frame_start"] = starts
+    samples, clipped = wf.adc(total)
+    expected["adc_clipped"] = np.int64(clipped)
+    return samples, expected
+
+
+def write_hex(path, samples):
+    lanes = (samples.reshape(-1, 4) & 0xFFF).astype(np.uint64)
+    words = (lanes[:, 3] << np.uint64(36)) | (lanes[:, 2] << np.uint64(24)) \
+        | (lanes[:, 1] << np.uint64(12)) | lanes[:, 0]
+    with open(path, "w", encoding="ascii") as handle:
+        handle.write("".join(f"{int(word):012x}\n" for word in words))
+
+
+def write_config(out, case):
+    by_id = {c["id"]: c for c in case["carriers"]}
+    lines = []
+    events = []
+    for cid in range(4):
+        carrier = by_id.get(cid)
+        if carrier is None:
+            seg = {**cases.DEFAULT_CFG, "enable": False, "center_hz": 0.0, "n_data": 4}
+            lines.append([cid] + cases.cfg_fields(seg))
+            continue
+        segs = cases.segments(carrier)
+        lines.append([cid] + cases.cfg_fields(segs[0]))
+        for seg in segs[1:]:
+            events.append([seg["clock_from"], cid] + cases.cfg_fields(seg))
+    with open(os.path.join(out, "carriers.txt"), "w", encoding="ascii") as handle:
+        handle.write("".join(" ".join(str(v) for v in line) + "\n" for line in lines))
+    with open(os.path.join(out, "events.txt"), "w", encoding="ascii") as handle:
+        handle.write("".join(" ".join(str(v) for v in line) + "\n" for line in sorted(events)))
+    stall = case["stall"]
+    with open(os.path.join(out, "stall.txt"), "w", encoding="ascii") as handle:
+        handle.write(f"{stall.get('mode', 'none')} {stall.get('period', 1024)} "
+                     f"{stall.get('stalled', 0)} {stall.get('seed', 1)}\n")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--frames", type=int, help="override n_frames")
+    args = parser.parse_args(argv)
+    case = cases.load(args.case, args.frames)
+    case["name"] = os.path.splitext(os.path.basename(args.case))[0]
+    os.makedirs(args.out, exist_ok=True)
+    samples, expected = build(case)
+    if "float_margin_db" in case["targets"]:
+        from . import float_rx
+        for cid, evm in float_rx.reference_evm(samples, case, expected).items():
+            expected[f"c{cid}_float_evm_db"] = np.float64(evm)
+            print(f"MEASURED float_evm_db carrier {cid} {evm:.2f}")
+    write_hex(os.path.join(args.out, "adc.hex"), samples)
+    write_config(args.out, case)
+    np.savez_compressed(os.path.join(args.out, "expected.npz"), **expected)
+    rms = np.sqrt(np.mean(samples.astype(float) ** 2))
+    print(f"MEASURED adc_rms_dbfs {20 * np.log10(rms * np.sqrt(2) / wf.ADC_FULL):.2f}")
+    print(f"MEASURED adc_clipped_samples {int(expected['adc_clipped'])}")
+    print(f"gen {case['name']}: {int(expected['clocks'])} clocks written to {args.out}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
