@@ -163,3 +163,369 @@ rises waits until the internal reset is released and is never lost.
 There is no other reset domain. A carrier restart (enable, disable, retune,
 loss of lock) is a logical flush of one carrier, described under the
 registers and the units.
+
+Registers
+---------
+
+The registers are 32 bits wide on the APB4 port. A transfer completes with no
+wait state, except while the internal reset is asserted, when pready_o is low.
+Read data shows the register in the clock in which the transfer completes,
+before any update at the end of that clock. Byte strobes apply to every writable bit, and
+a bit in a byte whose strobe is low is left unchanged (for W1C and W1P bits it
+counts as a zero). pprot_i is ignored.
+
+pslverr_o is asserted, and the transfer has no effect, for an address that is
+not in the tables below and for a write to a register of access RO. Reads of
+W1P registers are allowed and return the values given for them.
+
+.. list-table:: Access types
+   :header-rows: 1
+
+   * - Access
+     - Read
+     - Write
+   * - RW
+     - the value written
+     - stores the value
+   * - RO
+     - status or count
+     - refused with pslverr_o
+   * - W1C
+     - pending bits
+     - a one clears the bit, a zero leaves it
+   * - W1P
+     - status bits as given
+     - a one requests the action, a zero has no effect
+
+Register map
+~~~~~~~~~~~~
+
+Global registers are placed from address 0x000. The registers of carrier c
+are placed at 0x100 + 0x100 c plus the offset in the second table, so carrier
+0 starts at 0x100 and carrier 3 at 0x400. Signed status values are
+sign-extended to 32 bits.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - RO
+     - 0x49570100
+     - part code 0x4957 in [31:16], major version in [15:8], minor version in
+       [7:0]
+   * - 0x004
+     - JOB_QUEUE_MAX
+     - RO
+     - 0
+     - [7:0] high-water mark of the channel estimation job queue since reset
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - pending interrupt causes
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - interrupt enable mask
+   * - 0x018
+     - IRQ_PENDING
+     - RO
+     - 0
+     - IRQ_STATUS and IRQ_ENABLE
+
+.. list-table:: Carrier registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x00
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE, shadow
+   * - 0x04
+     - CENTER_FREQ
+     - RW
+     - 0
+     - [31:0] center frequency word of the front end, shadow
+   * - 0x08
+     - N_DATA
+     - RW
+     - 0x00000004
+     - [7:0] N_D, data symbols per frame, shadow
+   * - 0x0C
+     - DETECT
+     - RW
+     - 0x00034000
+     - [15:0] THRESHOLD, detection threshold of the synchronizer, and [19:16]
+       FAIL_LIMIT, consecutive failed checks in track that end tracking,
+       shadow
+   * - 0x10
+     - LOOP
+     - RW
+     - 0x00006262
+     - tracking loop gain shifts, shadow: [3:0] FREQ_KP_SHIFT, [7:4]
+       FREQ_KI_SHIFT, [11:8] TIME_KP_SHIFT, [15:12] TIME_KI_SHIFT
+   * - 0x14
+     - INTERP
+     - RW
+     - 0
+     - [1:0] SET, frequency interpolation coefficient set, shadow
+   * - 0x18
+     - APPLY
+     - W1P
+     - 0
+     - [0] a one applies the shadow configuration, and the bit reads as one
+       while the apply waits for the restart hold-off
+   * - 0x1C
+     - STATUS
+     - RO
+     - 0
+     - carrier status, see below
+   * - 0x20
+     - FRAC_OFFSET
+     - RO
+     - 0
+     - fractional frequency offset of the synchronizer, 16 bits, signed
+   * - 0x24
+     - INT_OFFSET
+     - RO
+     - 0
+     - integer frequency offset (bin shift), 5 bits, signed
+   * - 0x28
+     - FREQ_LOOP
+     - RO
+     - 0
+     - frequency loop value, 32 bits, signed
+   * - 0x2C
+     - TIME_LOOP
+     - RO
+     - 0
+     - timing loop value, 16 bits, signed
+   * - 0x30
+     - NOISE_VAR
+     - RO
+     - 0
+     - noise variance in bin LSB squared
+   * - 0x34
+     - NCO_WORD
+     - RO
+     - 0
+     - residual frequency word of the stage plan
+   * - 0x38
+     - IN_FLIGHT
+     - RO
+     - 0
+     - [7:0] data symbols in flight (see Counters)
+   * - 0x40
+     - CNT_FRAMES
+     - RO
+     - 0
+     - frames detected (frame_detected events)
+   * - 0x44
+     - CNT_DELIVERED
+     - RO
+     - 0
+     - data symbols delivered on the output stream
+   * - 0x48
+     - CNT_OUT_DROP
+     - RO
+     - 0
+     - data symbols refused at the output for lack of space
+   * - 0x4C
+     - CNT_FFT_DROP
+     - RO
+     - 0
+     - symbols of any kind dropped at the FFT
+   * - 0x50
+     - CNT_DISCARD
+     - RO
+     - 0
+     - data symbols discarded by a restart
+   * - 0x54
+     - CNT_SLIP
+     - RO
+     - 0
+     - sample slips
+   * - 0x58
+     - CNT_LOCK_LOSS
+     - RO
+     - 0
+     - losses of lock
+   * - 0x5C
+     - CNT_RSEARCH_FAIL
+     - RO
+     - 0
+     - failed integer offset checks
+   * - 0x60
+     - CNT_CLEAR
+     - W1P
+     - 0
+     - a one in bit k clears the counter at offset 0x40 + 4 k, reads as zero
+
+.. list-table:: STATUS fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - [1:0]
+     - STATE
+     - synchronizer state: 0 off, 1 search, 2 acquire, 3 track
+   * - [2]
+     - PLAN_OK
+     - the front end has a stage plan for the applied center frequency
+   * - [3]
+     - PLAN_ERROR
+     - no stage plan exists for the applied center frequency
+   * - [4]
+     - ND_ERROR
+     - the last apply was refused because of N_D, cleared by the next apply
+       that is carried out
+   * - [5]
+     - ENABLED
+     - the applied enable
+   * - [6]
+     - RESTART_PENDING
+     - a restart request of the synchronizer waits for the hold-off
+   * - [9:8]
+     - STAGE1
+     - stage-1 filter of the plan: 0 lowpass, 1 bandpass, 2 highpass
+   * - [11:10]
+     - STAGE2
+     - stage-2 filter of the plan, same coding
+   * - [12]
+     - INVERT
+     - the plan has an odd number of spectral inversions
+   * - [19:16]
+     - EPOCH
+     - the carrier's current epoch
+
+Bits not listed read as zero. The reset values of DETECT and LOOP are
+defaults only, and software is expected to program every shadow register of a
+carrier before its first apply.
+
+Configuration and restart
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Writes to CTRL, CENTER_FREQ, N_DATA, DETECT, LOOP and INTERP change only the
+shadow copy of the carrier. The applied configuration (cfg_o) of every carrier
+resets to the reset values of its shadow registers, with the carrier
+disabled.
+
+A one written to APPLY requests an apply for that carrier. The apply is
+carried out at the end of the first clock in which the carrier's restart
+hold-off has expired, which is the clock of the write itself when no restart of
+the carrier happened in the 4,607 clocks before, so restart_o is then asserted
+in the clock after the write completes. In that clock N_D of the shadow
+copy is checked. If it is a multiple of 4 from 4 to 252, the whole shadow copy
+becomes the applied configuration and the carrier restarts. Otherwise the
+apply is refused: the applied configuration is kept, no restart happens,
+ND_ERROR is set and the CFG_ERR interrupt cause of the carrier is raised. The
+check covers a disabled carrier too. Shadow writes made while an apply waits
+are included in it.
+
+A restart request from the synchronizer (restart_req) restarts the carrier
+with its applied configuration, under the same hold-off.
+
+A restart is a one-clock pulse on restart_o of the carrier. In the same
+clock cfg_o already holds the new configuration and epoch_o the incremented
+epoch (modulo 16). The hold-off then counts 4,608 clocks, so two restarts of a
+carrier are never closer than that, and requests that arrive meanwhile wait.
+A waiting apply and a waiting restart request are carried out together as one
+restart with the new configuration. A refused apply does not cancel a
+waiting restart request, which is then carried out with the applied
+configuration. Restarts of different carriers are independent.
+
+The CFG_ERR cause is also raised when PLAN_ERROR of the carrier rises.
+
+Counters
+~~~~~~~~
+
+The counters are 32 bits wide and stop at 0xFFFFFFFF. Each counts one per
+event of its carrier, except CNT_DISCARD, which adds the number of data
+symbols discarded by a restart. A one in bit k of CNT_CLEAR sets counter k
+to zero.
+
+IN_FLIGHT counts the data symbols of the carrier that have left the framer and
+have not yet been admitted, refused or dropped. A data_start event adds one,
+and every out_admit, out_drop and fft_drop_data event takes one. Events of one
+clock are added together, and the count never goes below zero. When the
+carrier restarts, the count before that clock is added to CNT_DISCARD, the
+count becomes zero, and the events of the restart clock do not change it. When
+the count added is not zero, and on every fft_drop_data event, the carrier's
+gap_set pulse is sent to the equalizer one clock later, so that the next data
+symbol admitted for the carrier carries the gap flag.
+
+Interrupts
+~~~~~~~~~~
+
+IRQ_STATUS, IRQ_ENABLE and IRQ_PENDING share one layout, with the causes of
+carrier c in bits [8 c + 5 : 8 c]. The other bits read as zero.
+
+.. list-table:: Interrupt causes
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Set by
+   * - 8 c + 0
+     - FRAME
+     - frame_detected
+   * - 8 c + 1
+     - LOCK_LOSS
+     - lock_loss
+   * - 8 c + 2
+     - OUT_DROP
+     - out_drop
+   * - 8 c + 3
+     - FFT_DROP
+     - fft_drop
+   * - 8 c + 4
+     - CFG_ERR
+     - a refused apply, or PLAN_ERROR rising
+   * - 8 c + 5
+     - RSEARCH_FAIL
+     - rsearch_fail
+
+A cause bit is set by its event whether or not it is enabled. irq_o is a
+registered output, asserted in the clock after a bit of IRQ_PENDING becomes
+one and deasserted in the clock after IRQ_PENDING becomes zero.
+
+Simultaneous requests
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in the same clock
+     - Outcome
+   * - counter increment and clear of that counter
+     - the counter holds the increment (1, or the discard amount), so no
+       event is lost
+   * - CNT_DISCARD addition and its clear
+     - the counter holds the amount added
+   * - interrupt cause set and a one written to that IRQ_STATUS bit
+     - the bit stays set
+   * - APPLY write and restart_req of the carrier
+     - one restart with the new configuration, if the apply is carried out
+   * - APPLY write while an apply of the carrier waits
+     - no further effect, one apply is carried out
+   * - shadow write and the clock in which the apply is carried out
+     - the write completes first, so the new value is applied
+   * - restart and in-flight events of the carrier
+     - the events are ignored, the count becomes zero
+   * - data_start and out_admit, out_drop or fft_drop_data
+     - all are added together
+   * - restarts of different carriers
+     - independent, in any order
