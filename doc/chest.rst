@@ -1,0 +1,403 @@
+Channel estimator
+=================
+
+iw_chest takes the bin stream of the shared FFT and hands the equalizer one
+resource element per clock, each with its received value, its channel
+estimate and the carrier's noise variance. On the write side it stores every
+R and data symbol, estimates the scattered pilots by least squares, and
+measures the common phase, the delay change and the noise on the continual
+pilots. A job engine reads stored symbols back three symbols later,
+interpolates the pilots in time and in frequency, and streams the estimates
+out. The stream formats are those of the internal streams chapter, and the
+waveform is that of the waveform chapter.
+
+Conventions
+-----------
+
+Phases are in units of 2^-16 turn and wrap modulo one turn. Window offsets W
+are the tag's win_offset, in samples with 8 fraction bits, and differences
+of two offsets are taken modulo 2^16 as signed numbers. For a bin v the
+transform index is k = v - 384.
+
+The estimator treats the bins of symbol n of a carrier as
+
+.. math::
+
+   Y_n(v) = H(v)\, X_n(v)\, e^{j 2 \pi \Phi_n}\, e^{j 2 \pi k W_n / 1024} + N_n(v)
+
+where Phi_n is the common phase of the symbol in turns. A window that starts
+one sample later (W one larger, as after a positive slip) therefore turns bin
+k by k/1024 of a turn. The fraction of win_offset must follow the same sign,
+because every rotation below uses the full offset difference, integer and
+fraction.
+
+A right shift written ``>>> s`` rounds half up, that is floor(x / 2^s + 1/2).
+Every narrowing to 16 bits saturates.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - bin_i
+     - in
+     - bin_t
+     - bins from iw_fft, 777 per symbol, v = -4 .. 772
+   * - rsearch_i
+     - in
+     - rsearch_t
+     - integer offset result, one pulse after each R
+   * - cfg_i
+     - in
+     - carrier_cfg_t x 4
+     - applied configuration (n_data, interp_set)
+   * - restart_i
+     - in
+     - 4
+     - one-clock restart pulse per carrier
+   * - epoch_i
+     - in
+     - epoch_t x 4
+     - current epoch per carrier
+   * - meas_o
+     - out
+     - track_meas_t
+     - loop measurements to iw_sync
+   * - re_o
+     - out
+     - re_t
+     - resource elements with estimates to iw_eq
+   * - noise_var_o
+     - out
+     - 4 x 32
+     - averaged noise variance per carrier
+   * - job_queue_max_o
+     - out
+     - 8
+     - high-water mark of waiting jobs since reset
+
+Write side
+----------
+
+A bin is accepted when it is valid and its tag's epoch equals the carrier's
+current epoch. Bins of a stale epoch are dropped on arrival. A symbol counts
+as written when its bin v = 772 (tag.last) has been accepted after its bin
+v = -4 (tag.first) and all bins in between.
+
+Symbol-delay memory
+~~~~~~~~~~~~~~~~~~~
+
+Every R and data symbol is stored whole (v = -4 .. 772) in the next of the
+carrier's five slots, which are used in turn. S is not stored. Two bins share
+one 64-bit word, word w = (v + 4) div 2, the even v + 4 in the low half, so a
+slot takes 389 words. The word address is 2,048 c + 389 s + w for carrier c
+and slot s. With each slot the estimator keeps a valid bit and the symbol's
+kind, frame, data index, win_offset and bin_shift. A slot's valid bit is
+cleared when a new symbol starts to fill it and set when that symbol is
+written.
+
+Scattered pilots
+~~~~~~~~~~~~~~~~
+
+On data symbol m the pilot bins are the v with v mod 12 = 1 + 3 (m mod 4). Grid
+position g = (v - 1) / 3 (0 .. 255) holds the pilot of v = 1 + 3 g, and its
+pilot phase r = g mod 4 tells on which symbols (m mod 4 = r) it is sent. The
+least-squares estimate of each component is
+
+.. math::
+
+   P = (3\, s(v)\, Y + 2) \gg 2, \qquad s(v) = 1 - 2 p(v)
+
+which is Y divided by the pilot value, rounded.
+
+Pilot table
+~~~~~~~~~~~
+
+The table holds, per carrier and grid position, four entries selected by the
+frame parity f mod 2 and the block parity b mod 2, where b = m div 4 for a
+data symbol (floor division). The reference job writes the virtual symbol
+m = r - 4, so its entries have b = -1 and block parity 1. The entry address
+is 1,024 c + 512 (f mod 2) + 256 (b mod 2) + g, and an entry holds the 16-bit
+real and imaginary parts of the estimate.
+
+Validity is kept per entry group rather than per entry. A group is the 64
+entries of one carrier, frame parity, block parity and pilot phase r, which
+one data symbol (or one quarter of a reference job) fills completely. Each
+group has a stamp of valid bit, frame and block number (b + 1, so 0 for the
+reference). A data symbol sets the stamp of its group when it is written. A
+reference job sets the four stamps of block 0 when it starts. A restart clears
+the carrier's sixteen valid bits. A pilot is used only when its group's stamp
+matches the frame and block that the job expects, so entries left from an
+earlier frame of the same parity, from a dropped symbol or from a failed
+reference are never used.
+
+The table has one write port. Reference-job writes take it first, and a
+write-side pilot that meets one waits in a one-entry hold register and is
+written in the next clock without a reference write. Pilots are at least 12
+clocks apart and reference writes at most one in three, so the hold register
+never has to take a second entry. A job read of an address that is written
+in the same clock takes the written value.
+
+Continual pilots
+~~~~~~~~~~~~~~~~
+
+The sixteen continual pilots v_i (i = 0 .. 15) are those of the waveform
+chapter, i < 8 below DC. For every stored symbol the estimator keeps the
+carrier's last continual-pilot bins Y(v_i) and their energy sum
+E = sum |Y(v_i)|^2. For a data symbol n whose previous stored symbol n - 1 is
+D_(m-1) of the same frame, or R of the same frame with a passed check, it
+forms
+
+.. math::
+
+   P_i = Y_n(v_i)\, Y^*_{n-1}(v_i) \, e^{j 2 \pi \alpha_i}, \qquad
+   \alpha_i = -\frac{k_i\, (W_n - W_{n-1})}{1024} + \rho_i
+
+with k_i = v_i - 384 and the offsets W in samples. The first term removes the
+known ramp of the window offset difference, slips and fraction. rho_i is
+zero between two data symbols. Between R and D0 the previous bins are R's,
+and rho_i = arg Z(v_i) + p(v_i) / 2 turns removes the known ratio of the
+pilot value to the Zadoff-Chu value.
+
+From the sums U = sum over i >= 8 of P_i, L = sum over i < 8 of P_i and
+S = U + L:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Definition
+   * - common phase increment dPhi
+     - arg S
+   * - delay change d (samples, 8 fraction bits)
+     - round((arg U - arg L) x 706 / 2^16), the angle difference taken as a
+       signed 16-bit number; 706 / 2^16 is 1,024 / (2 x 185.625) samples per
+       turn at 8 fraction bits, 185.625 being the mean |k_i|
+   * - loop increment
+     - dPhi - 64 q D modulo 2^16, with q the bin shift of symbol n and
+       D = 1,152 + (W_n >>> 8) - (W_(n-1) >>> 8) the sample distance of the
+       two windows (integer parts, floor)
+   * - cumulative phase
+     - Phi_n = Phi_(n-1) + dPhi, with Phi of R equal to 0
+
+The cumulative phase keeps the bin-shift rotation 64 q D because the
+interpolation must undo the real phase difference between two symbols. It is
+stored with the symbol's window offset for the job engine.
+
+R's continual-pilot bins are captured while R streams at all five candidate
+shifts, Y_R(v_i + s) for s in -4, -2, 0, 2, 4 (80 values). On a passed
+rsearch_i for that R the sixteen values for s = q' become the previous bins
+of D0, because D0 is read with the new bin shift. On a failed check the
+previous bins are marked invalid, so D0 starts a new common phase (Phi = 0)
+and sends no measurement.
+
+Measurements
+~~~~~~~~~~~~
+
+meas_o pulses once for every data symbol that has a valid previous symbol,
+with from_ref low, phase_inc the loop increment and delay the delay change
+d. Its carrier and epoch are those of the symbol. D0 after a failed check,
+and a data symbol whose previous data symbol is missing, send nothing and
+take the cumulative phase of their previous symbol (or 0 at D0).
+
+After every passed R, once the reference job has read R, meas_o pulses with
+from_ref high, phase_inc zero and delay the absolute window delay of R
+
+.. math::
+
+   A = \sum_{g=1}^{255} G_R(g)\, G_R^*(g-1), \qquad
+   \text{delay} = \operatorname{round}(\arg A \cdot 4 / 3)
+
+with G_R(g) the reference pilots written by the job and arg A in 2^-16 turn,
+saturated to 16 bits. It is the slope of R Z* in samples with 8 fraction
+bits. A window placed 16 samples early in the prefix of a single-ray channel
+reads -16.0 (-4,096).
+
+Two meas_o pulses never fall in one clock, and a measurement of a stale epoch
+is not sent.
+
+Noise variance
+~~~~~~~~~~~~~~
+
+Between two data symbols of one frame the noise of the pair is
+
+.. math::
+
+   \hat\sigma^2 = \max\bigl(0,\; E_n + E_{n-1} - 2 |S|\bigr) / 32
+
+which is the mean of |Y_n - Y_(n-1) e^(j theta)|^2 / 2 over the sixteen
+pilots for the best common rotation. The pair R to D0 gives no noise value
+because the two symbols carry pilots of different amplitude. The carrier's
+average is N <- N + ((sigma^2 - N) >>> 4), and the first value after a
+restart loads N directly. noise_var_o[c] is N, saturated to 32 bits, and
+every RE of a job carries the value of its carrier at the job's start.
+
+CORDIC
+~~~~~~
+
+The angles and the rotations of the measurement come from one iterative
+CORDIC shared in time. It has 34-bit signed x and y, a 16-bit angle, and 16
+iterations with the arctangents atan(2^-i) of the generated table. A first
+step turns the vector by half a turn when x < 0 (vectoring) or when the angle
+lies in [1/4, 3/4) turn (rotation), so the iterations converge. The products
+P_i are rounded by 6 bits before rotation and the band sums are shifted right
+by 2 bits before vectoring. Angles are exact to about 2^-14 turn. The gain of 1.6468 per pass
+is compensated where a magnitude is used.
+
+Jobs
+----
+
+Triggers
+~~~~~~~~
+
+Each written symbol of a carrier (S, R or data, current epoch) is one stream
+position. A data symbol at position p triggers its data job when the symbol at
+position p + 3 has been written and its measurement step has finished. The
+last three data symbols of a frame are therefore triggered by the next frame's
+S, R and D0. A passed rsearch_i whose frame and epoch match the carrier's last
+written R triggers a reference job for that R. A failed one triggers nothing.
+
+Jobs wait in one queue in trigger order (eight entries) and run one at a time.
+The queue takes one entry per clock, a data trigger first when both come in
+the same clock. job_queue_max_o is the highest number of waiting entries seen
+since reset, not counting the running job. A job whose epoch is stale when it
+reaches the head is discarded, and so is a job whose slot no longer holds a
+written symbol.
+
+Data job
+~~~~~~~~
+
+A data job for D_m of frame f reads the stored bins v = 0 .. 768 and, for each
+grid position g with pilot phase r, up to two pilots of the frame:
+
+- the earlier pilot from m_e, the latest symbol not after m with
+  m_e mod 4 = r (m_e < 0 is the reference entry),
+- the later pilot from m_l = m_e + 4, when m_e < m.
+
+The weight of the later pilot is w = (m - m_e) / 4, so 1/4, 1/2 or 3/4 and 0
+when the symbol carries the pilot itself. The later pilot is dropped
+(w = 0) when m_l > N_D - 1 or its group stamp does not match, and the earlier
+one is dropped (w = 1) when its stamp does not match, so a failed reference
+holds the later pilot. When neither is valid the grid value is zero.
+
+Each pilot from symbol n' is turned to symbol n by
+
+.. math::
+
+   \theta = (\Phi_n - \Phi_{n'}) + \operatorname{round}(k_g (W_n - W_{n'}) / 4)
+
+in 2^-16 turn with W in 8-fraction-bit samples and k_g = 3 g - 383, which
+undoes the common phase, the slips and the fractional drift between the two
+symbols. The grid value is G(g) = (1 - w) P_e e^(j 2 pi theta_e) +
+w P_l e^(j 2 pi theta_l).
+
+Frequency interpolation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+For output bin v let g0 = floor((v - 1) / 3) and d = v - 1 - 3 g0, so 0, 1 or
+2. The estimate is
+
+.. math::
+
+   h(v) = \sum_{t=-3}^{4} c_{s,e,d}(t)\, G(g_0 + t)
+
+with the coefficient row chosen by the set s = cfg_i[c].interp_set, the edge
+case e and d. In the middle of the band all taps lie in 0 .. 255. For
+g0 = -1 .. 2 and g0 = 252 .. 255 one-sided rows are used whose taps lie
+inside the grid. The rows are generated by scripts/gen_chest_tables.py and
+listed in rtl/chest/iw_chest_tables_pkg.sv. Every grid value passes the
+rotator and carries its gain of 1.6468, so the listed rows include the factor
+1/1.6468.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Taps
+     - Design
+   * - 0
+     - 2
+     - linear interpolation, linear extrapolation at the edges
+   * - 1
+     - 4
+     - Wiener, delays uniform in +-32 samples, pilot SNR 30 dB
+   * - 2
+     - 8
+     - Wiener, delays uniform in +-64 samples, pilot SNR 30 dB
+   * - 3
+     - 8
+     - Wiener, delays uniform in +-112 samples, pilot SNR 30 dB
+
+A Wiener row uses the nearest grid positions that exist, so the taps move
+inward at the band edges. Coefficients have 14 fraction bits and the
+accumulated sum is rounded by 14 bits and saturated. The window advance of 16
+samples lies inside every set's delay range.
+
+Output
+~~~~~~
+
+A data job sends 768 REs in increasing v, skipping v = 384, one per clock with
+one idle clock at DC. Each RE carries the stored bin y, the estimate h, the
+pilot flag (scattered pilots of D_m and the continual pilots) and the noise
+variance. Its tag is the symbol's tag with kind D, first set at v = 0 and last
+at v = 768. REs of two jobs never interleave. A data job takes about 810
+clocks from start to its last RE, and the next job starts after it.
+
+Reference job
+~~~~~~~~~~~~~
+
+A reference job reads the stored R bins in order (v = -4 .. 772, 777 clocks).
+The R was stored with the old bin shift, so its subcarrier u sits at v = u +
+q'. For every grid position, G_R(g) = Y_R(v_g + q') Z*(v_g) is written to the
+carrier's entry of frame parity f mod 2 and block parity 1, one write in three
+clocks. Z*(v_g) is applied as a rotation by the generated angle table, and the
+CORDIC gain is removed by a constant shift-add of 1/1.6468. The job then
+hands A to the measurement step for the from_ref pulse.
+
+Restart and epochs
+------------------
+
+restart_i[c] clears the carrier's slot valid bits, pilot-group stamps, its
+queued jobs, its pending triggers, the stored continual-pilot bins and phases
+and the noise average, all in that clock. Bins, rsearch pulses and jobs of a
+stale epoch are discarded where they arrive. A job that is already running
+for the output finishes (iw_eq may have admitted it). Its slot is not
+rewritten while it runs, because the restarted carrier writes its first new
+symbol at least one symbol period later, and the slot pointer is not reset.
+
+Memory ports
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Form
+     - Use
+   * - symbol delay, 4 x 2,048 x 64
+     - one-port
+     - write on even clocks of a free-running toggle, read on odd clocks;
+       a two-word write buffer takes the word that completes at the other
+       phase
+   * - pilot table, 4,096 x 32
+     - two-port
+     - job reads at most one per clock (two in three during a data job);
+       one write per clock, reference job first, write side through the
+       hold register
+   * - R capture, 80 x 32
+     - two-port
+     - written while R streams, read to copy the chosen shift
+   * - previous continual pilots, 64 x 32
+     - two-port
+     - one read and one later write per continual-pilot bin, copy writes
+       after a passed rsearch_i
+
+The symbol memory is read by the running job only. A job reads a slot that
+is not rewritten for at least two written symbols after its trigger, more than
+4,000 clocks, which covers the job backlog of four carriers with aligned
+frames.

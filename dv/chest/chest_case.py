@@ -1,0 +1,424 @@
+#!/usr/bin/env python3
+"""Stimulus and checks for the iw_chest unit testbench.
+
+gen writes the bin, rsearch, restart and configuration events of a case and
+keeps the true channel of every data symbol. check reads what the testbench
+recorded and compares it with the waveform and channel-estimator chapters.
+"""
+import argparse
+import json
+import math
+import os
+import sys
+
+import numpy as np
+
+FFT_N = 1024
+SYM_LEN = 1152
+DC = 384
+NUM_V = 769
+FIRST_V = -4
+LAST_V = 772
+CLOCKS_PER_SYMBOL = 4608
+BIN_SCALE = 1500.0
+ZC_ROOT = 77
+ZC_LEN = 769
+CONT_PILOTS = [9, 81, 129, 177, 228, 276, 324, 363,
+               405, 444, 492, 540, 591, 639, 687, 759]
+KIND_S, KIND_R, KIND_D = 0, 1, 2
+
+CASES = {
+    # one carrier, noiseless, the simple path
+    "basic": dict(carriers=[0], n_data=8, frames=3, snr_db=None, eps=0.0, ppm=0.0, q=0,
+                  interp_set=2, seed=1),
+    # four aligned carriers with noise, common phase, drift with slips and an integer offset
+    "full": dict(carriers=[0, 1, 2, 3], n_data=8, frames=3, snr_db=30.0, eps=0.013, ppm=20.0,
+                 q=2, interp_set=2, seed=2, aligned=True),
+    # case a: 20 ppm drift, noiseless, held pilots at the frame tail
+    "drift": dict(carriers=[0], n_data=12, frames=3, snr_db=None, eps=0.004, ppm=20.0, q=0,
+                  interp_set=2, seed=3, drift_start=0.3),
+    # cases b and c: failed r check in track
+    "rfail": dict(carriers=[0, 2], n_data=8, frames=4, snr_db=None, eps=0.01, ppm=0.0, q=-2,
+                  interp_set=2, seed=4, r_fail={0: [2], 2: [1]}),
+    # restart of carrier 1 in mid traffic while carrier 0 keeps running
+    "restart": dict(carriers=[0, 1], n_data=4, frames=4, snr_db=None, eps=0.0, ppm=0.0, q=0,
+                    interp_set=1, seed=5, restart={1: 13}),
+    # every interpolation set on a short channel
+    "sets": dict(carriers=[0, 1, 2, 3], n_data=4, frames=3, snr_db=None, eps=0.0, ppm=0.0, q=0,
+                 interp_set=[0, 1, 2, 3], seed=6),
+}
+
+# estimation error limits in dB
+LIMITS = {"basic": -40.0, "full": -30.0, "drift": -38.0, "rfail": -38.0, "restart": -38.0,
+          "sets": [-33.0, -38.0, -40.0, -35.0]}
+
+
+def prbs(length):
+    w = [1] * (length + 11)
+    for i in range(11, length + 11):
+        w[i] = w[i - 9] ^ w[i - 11]
+    return np.array(w[11:])
+
+
+SIGN = 1 - 2 * prbs(NUM_V + 1)[:NUM_V]
+V = np.arange(NUM_V)
+K = V - DC
+ZC = np.exp(-1j * np.pi * ZC_ROOT * V * (V + 1.0) / ZC_LEN)
+ZC[DC] = 0
+
+
+def scattered(m):
+    return (V % 12 == 1 + 3 * (m % 4)) & (V != DC)
+
+
+def pilot_mask(m):
+    mask = scattered(m)
+    mask[CONT_PILOTS] = True
+    return mask
+
+
+def qam16(rng, n):
+    levels = np.array([-3, -1, 1, 3]) / math.sqrt(10)
+    return levels[rng.integers(0, 4, n)] + 1j * levels[rng.integers(0, 4, n)]
+
+
+def channel(rng, carrier):
+    # static two-ray; the window sits 16 samples early in the prefix
+    delays = [16.0, 16.0 + 12.0 + 6.0 * carrier]
+    gains = [1.0, 0.45 * np.exp(2j * np.pi * rng.random())]
+    h = sum(g * np.exp(-2j * np.pi * K * d / FFT_N) for g, d in zip(gains, delays))
+    return h / math.sqrt(1 + 0.45 ** 2)
+
+
+def symbol_values(rng, kind, m):
+    x = np.zeros(NUM_V, complex)
+    if kind == KIND_S:
+        even = (V % 2 == 0) & (V != DC)
+        x[even] = SIGN[even] + 1j
+    elif kind == KIND_R:
+        x = ZC.copy()
+    else:
+        x = qam16(rng, NUM_V)
+        mask = pilot_mask(m)
+        x[mask] = 4.0 / 3.0 * SIGN[mask]
+        x[DC] = 0
+    return x
+
+
+def wrap16(value):
+    return ((int(value) + 32768) % 65536) - 32768
+
+
+def gen(case_name, out_dir):
+    p = CASES[case_name]
+    rng = np.random.default_rng(p["seed"])
+    os.makedirs(out_dir, exist_ok=True)
+    events = []
+    truth = {}
+    expect = {"jobs": [], "meas": [], "ref": [], "noise": {}, "n_data": p["n_data"]}
+    sigma2 = 0.0 if p["snr_db"] is None else BIN_SCALE ** 2 * 10 ** (-p["snr_db"] / 10)
+    sets = p["interp_set"] if isinstance(p["interp_set"], list) else [p["interp_set"]] * 4
+    aligned = p.get("aligned", False)
+    completions = []
+
+    for c in p["carriers"]:
+        events.append((5, "G", [c, 1, p["n_data"], sets[c]]))
+        events.append((8, "X", [c, 1]))
+    total_symbols = p["frames"] * (p["n_data"] + 2)
+
+    for c in p["carriers"]:
+        h = channel(rng, c)
+        expect["noise"][c] = sigma2
+        start = 200 + c * 1024 + (0 if aligned else 37 * c)
+        epoch = 1
+        phase = rng.random()
+        slip = 0
+        drift = p.get("drift_start", 0.0)
+        restart_at = p.get("restart", {}).get(c)
+        r_fail = p.get("r_fail", {}).get(c, [])
+        prev_slip = 0
+        for n in range(total_symbols):
+            frame, pos = divmod(n, p["n_data"] + 2)
+            if restart_at is not None and n == restart_at + 1:
+                # restart while the job triggered by the symbol before the cut one runs
+                restart_cycle = start + (restart_at - 1) * CLOCKS_PER_SYMBOL + 1200
+                events.append((restart_cycle, "X", [c, epoch + 1]))
+                expect["restart_cycle"] = [c, epoch, restart_cycle]
+                epoch += 1
+            if restart_at is not None and restart_at < n < restart_at + 3:
+                continue
+            if restart_at is not None and n >= restart_at + 3:
+                frame_base = restart_at + 3
+                frame, pos = divmod(n - frame_base, p["n_data"] + 2)
+            kind = KIND_S if pos == 0 else KIND_R if pos == 1 else KIND_D
+            m = pos - 2 if kind == KIND_D else 0
+            # drift and slips, window offset W = slip - drift + 0.5
+            if n > 0:
+                drift += p["ppm"] * 1e-6 * SYM_LEN
+                if drift - slip > 0.5:
+                    slip += 1
+            distance = SYM_LEN + slip - prev_slip
+            prev_slip = slip
+            phase += (p["eps"] + p["q"]) * distance / FFT_N
+            win_true = slip - drift + 0.5
+            win_tag = wrap16(round(win_true * 256))
+            first_frame = frame == 0
+            shift_tag = 0 if (first_frame and kind != KIND_D) else p["q"]
+            x = symbol_values(rng, kind, m)
+            y_true = BIN_SCALE * h * x * np.exp(2j * np.pi * phase) * np.exp(2j * np.pi * K * win_true / FFT_N)
+            stored = np.zeros(LAST_V - FIRST_V + 1, complex)
+            offset = shift_tag - p["q"]
+            for j in range(FIRST_V, LAST_V + 1):
+                u = j + offset
+                if 0 <= u < NUM_V:
+                    stored[j - FIRST_V] = y_true[u]
+            if sigma2 > 0:
+                stored += math.sqrt(sigma2 / 2) * (rng.standard_normal(stored.size) +
+                                                   1j * rng.standard_normal(stored.size))
+            stored_q = np.clip(np.round(stored.real), -32768, 32767) + 1j * np.clip(np.round(stored.imag), -32768, 32767)
+            cycle = start + n * CLOCKS_PER_SYMBOL
+            for idx, j in enumerate(range(FIRST_V, LAST_V + 1)):
+                events.append((cycle + idx, "B", [c, epoch, kind, frame % 256, m, win_tag, shift_tag,
+                                                  int(j == FIRST_V), int(j == LAST_V), j,
+                                                  int(stored_q[idx].real), int(stored_q[idx].imag)]))
+            end_cycle = cycle + LAST_V - FIRST_V
+            cut = restart_at is not None and n == restart_at
+            if not cut:
+                completions.append((end_cycle, c, epoch, kind, frame % 256, m))
+            if kind == KIND_D:
+                h_true = BIN_SCALE * h * np.exp(2j * np.pi * phase) * np.exp(2j * np.pi * K * win_true / FFT_N)
+                truth[f"{c}/{epoch}/{frame % 256}/{m}"] = {
+                    "h": [list(np.round(h_true.real, 3)), list(np.round(h_true.imag, 3))],
+                    "y": [[int(a) for a in stored_q.real[4:4 + NUM_V]], [int(a) for a in stored_q.imag[4:4 + NUM_V]]],
+                    "pilot": [int(b) for b in pilot_mask(m)],
+                }
+            if kind == KIND_R:
+                passed = not (frame in r_fail)
+                shift = p["q"] if first_frame else 0
+                events.append((end_cycle + 6, "S", [c, epoch, frame % 256, int(passed), shift]))
+                if passed and not cut:
+                    grid = 1 + 3 * np.arange(256)
+                    pil = np.array([stored_q[u + shift + 4] for u in grid]) * np.conj(ZC[grid])
+                    acc = np.sum(pil[1:] * np.conj(pil[:-1]))
+                    expect["ref"].append([c, epoch, int(round(np.angle(acc) / (2 * np.pi) * 65536 * 4 / 3))])
+            if kind == KIND_D and not cut:
+                pairs_ok = (m > 0) or (frame not in r_fail)
+                if pairs_ok:
+                    expect["meas"].append([c, epoch, frame % 256, m,
+                                           wrap16(round(p["eps"] * distance / FFT_N * 65536))])
+
+    # data triggers: the third completion after each data symbol of the carrier
+    by_carrier = {}
+    for item in sorted(completions):
+        by_carrier.setdefault((item[1], item[2]), []).append(item)
+    triggers = []
+    for key, items in by_carrier.items():
+        for i, item in enumerate(items):
+            if item[3] == KIND_D and i + 3 < len(items):
+                triggers.append((items[i + 3][0], item[1], item[2], item[4], item[5]))
+    triggers.sort()
+    expect["jobs"] = [[t[1], t[2], t[3], t[4]] for t in triggers]
+
+    events.sort(key=lambda e: (e[0], "GXBS".index(e[1])))
+    last = max(e[0] for e in events)
+    with open(os.path.join(out_dir, "stim.txt"), "w", encoding="utf-8") as handle:
+        for cycle, kind, fields in events:
+            handle.write(f"{kind} {cycle} " + " ".join(str(int(f)) for f in fields) + "\n")
+        handle.write(f"E {last + 30000}\n")
+    with open(os.path.join(out_dir, "truth.json"), "w", encoding="utf-8") as handle:
+        json.dump({"truth": truth, "expect": expect, "case": case_name, "sets": sets,
+                   "restart": p.get("restart", {})}, handle)
+
+
+def check(case_name, out_dir, log):
+    with open(os.path.join(out_dir, "truth.json"), encoding="utf-8") as handle:
+        data = json.load(handle)
+    truth, expect, sets = data["truth"], data["expect"], data["sets"]
+    failures = []
+    res, meas, ends = [], [], []
+    with open(log, encoding="utf-8") as handle:
+        for line in handle:
+            parts = line.split()
+            if not parts:
+                continue
+            if parts[0] == "RE":
+                res.append([int(x) for x in parts[1:]])
+            elif parts[0] == "MEAS":
+                meas.append([int(x) for x in parts[1:]])
+            elif parts[0] == "END":
+                ends.append([int(x) for x in parts[1:]])
+            elif parts[0] in ("ERROR", "FATAL") or "%Error" in line or "Assertion failed" in line:
+                failures.append("testbench: " + line.strip())
+    if not ends:
+        failures.append("testbench did not reach its end")
+
+    # group REs into jobs, check order, tags and count
+    jobs = []
+    for r in res:
+        cycle, carrier, epoch, frame, m, v, pilot, first, last, yr, yi, hr, hi, noise = r
+        if first:
+            jobs.append({"key": (carrier, epoch, frame, m), "re": []})
+        if not jobs:
+            failures.append(f"RE without first at cycle {cycle}")
+            break
+        if jobs[-1]["key"] != (carrier, epoch, frame, m):
+            failures.append(f"REs of two symbols interleave at cycle {cycle}")
+            break
+        jobs[-1]["re"].append(r)
+    got = [list(j["key"]) for j in jobs]
+    want = [j for j in expect["jobs"]]
+    if case_name == "restart":
+        # queued jobs of the restarted carrier's old epoch may be discarded
+        restarted = [int(k) for k in data["restart"]]
+        need = [j for j in want if not (j[0] in restarted and j[1] == 1)]
+        if [j for j in want if j in got] != got or any(j not in got for j in need):
+            failures.append(f"job order: got {got} want {want}")
+    elif got != want:
+        failures.append(f"job order: got {got[:12]}... ({len(got)}) want {want[:12]}... ({len(want)})")
+
+    if "restart_cycle" in expect:
+        # the job running at the restart must have been delivered whole
+        carrier, old_epoch, at = expect["restart_cycle"]
+        spans = [j for j in jobs if j["key"][0] == carrier and j["key"][1] == old_epoch and
+                 j["re"][0][0] < at < j["re"][-1][0]]
+        print(f"MEASURED chest_{case_name} jobs running across the restart: {len(spans)}")
+        if not spans:
+            failures.append("no job of the restarted carrier was running at the restart")
+
+    err_num = {}
+    err_den = {}
+    tail_num = tail_den = 0.0
+    n_data = expect["n_data"]
+    for job in jobs:
+        carrier, epoch, frame, m = job["key"]
+        rows = job["re"]
+        vs = [r[5] for r in rows]
+        if vs != [v for v in range(NUM_V) if v != DC]:
+            failures.append(f"job {job['key']}: v order wrong")
+            continue
+        if not rows[-1][8] or sum(r[8] for r in rows) != 1 or sum(r[7] for r in rows) != 1:
+            failures.append(f"job {job['key']}: first/last flags wrong")
+        t = truth.get(f"{carrier}/{epoch}/{frame}/{m}")
+        if t is None:
+            failures.append(f"job {job['key']}: no such symbol")
+            continue
+        href = np.array(t["h"][0]) + 1j * np.array(t["h"][1])
+        yref = np.array(t["y"][0]) + 1j * np.array(t["y"][1])
+        pil = np.array(t["pilot"])
+        for r in rows:
+            v = r[5]
+            if r[6] != pil[v]:
+                failures.append(f"job {job['key']}: pilot flag at v={v}")
+                break
+            if r[9] != int(yref[v].real) or r[10] != int(yref[v].imag):
+                failures.append(f"job {job['key']}: stored bin differs at v={v}")
+                break
+        h = np.array([complex(r[11], r[12]) for r in rows])
+        hv = href[[r[5] for r in rows]]
+        s = sets[carrier]
+        err_num[s] = err_num.get(s, 0.0) + float(np.sum(np.abs(h - hv) ** 2))
+        err_den[s] = err_den.get(s, 0.0) + float(np.sum(np.abs(hv) ** 2))
+        if m >= n_data - 3:
+            tail_num += float(np.sum(np.abs(h - hv) ** 2))
+            tail_den += float(np.sum(np.abs(hv) ** 2))
+
+    limits = LIMITS[case_name]
+    for s in sorted(err_num):
+        err_db = 10 * math.log10(max(err_num[s], 1e-30) / err_den[s])
+        limit = limits[s] if isinstance(limits, list) else limits
+        print(f"MEASURED chest_{case_name} estimation error set {s}: {err_db:.1f} dB (limit {limit:.1f} dB)")
+        if not err_db <= limit:
+            failures.append(f"estimation error set {s} {err_db:.1f} dB above {limit} dB")
+    if tail_den > 0:
+        tail_db = 10 * math.log10(max(tail_num, 1e-30) / tail_den)
+        print(f"MEASURED chest_{case_name} estimation error last three symbols: {tail_db:.1f} dB")
+        if case_name == "drift" and not tail_db <= LIMITS["drift"]:
+            failures.append(f"tail estimation error {tail_db:.1f} dB")
+    if not err_num:
+        failures.append("no data job checked")
+
+    # loop measurements
+    data_meas = [x for x in meas if x[3] == 0]
+    ref_meas = [x for x in meas if x[3] == 1]
+    want_meas = expect["meas"]
+    if len(data_meas) != len(want_meas):
+        failures.append(f"data measurements: got {len(data_meas)} want {len(want_meas)}")
+    # compare per carrier and epoch, in order
+    data_meas = sorted(data_meas, key=lambda x: (x[1], x[2], x[0]))
+    want_meas = sorted(want_meas, key=lambda x: (x[0], x[1]))
+    ref_meas = sorted(ref_meas, key=lambda x: (x[1], x[2], x[0]))
+    worst_phase = worst_delay = 0
+    for got_m, want_m in zip(data_meas, want_meas):
+        if got_m[1] != want_m[0] or got_m[2] != want_m[1]:
+            failures.append(f"measurement carrier/epoch {got_m} vs {want_m}")
+            break
+        dphase = abs(wrap16(got_m[4] - want_m[4]))
+        worst_phase = max(worst_phase, dphase)
+        worst_delay = max(worst_delay, abs(got_m[5]))
+    if data_meas:
+        errors = [wrap16(g[4] - w[4]) for g, w in zip(data_meas, want_meas)]
+        mean_error = float(np.mean(errors))
+        print(f"MEASURED chest_{case_name} phase increment mean error: {mean_error:.1f} (2^-16 turn)")
+        print(f"MEASURED chest_{case_name} phase increment worst error: {worst_phase} (2^-16 turn)")
+        if abs(mean_error) > 30:
+            failures.append(f"phase increment bias {mean_error:.1f}")
+        print(f"MEASURED chest_{case_name} delay change worst: {worst_delay} (1/256 sample)")
+        # at 30 dB the sixteen-pilot phase has about 62 units rms, so six sigma is allowed
+        phase_limit = 370 if data["expect"]["noise"] and max(data["expect"]["noise"].values()) > 0 else 40
+        if worst_phase > phase_limit:
+            failures.append(f"phase increment error {worst_phase} above {phase_limit}")
+        if worst_delay > (40 if phase_limit > 40 else 8):
+            failures.append(f"delay change {worst_delay} too large")
+    want_ref = expect["ref"]
+    if len(ref_meas) != len(want_ref):
+        failures.append(f"reference measurements: got {len(ref_meas)} want {len(want_ref)}")
+    worst_ref = 0
+    for got_m, want_m in zip(ref_meas, sorted(want_ref, key=lambda x: (x[0], x[1]))):
+        if got_m[1] != want_m[0] or got_m[2] != want_m[1]:
+            failures.append(f"reference measurement carrier/epoch {got_m} vs {want_m}")
+            break
+        worst_ref = max(worst_ref, abs(got_m[5] - max(-32768, min(32767, want_m[2]))))
+    if ref_meas:
+        print(f"MEASURED chest_{case_name} reference delay worst error: {worst_ref} (1/256 sample)")
+        if worst_ref > 16:
+            failures.append(f"reference delay error {worst_ref}")
+
+    # noise variance and queue
+    if ends:
+        end = ends[-1]
+        print(f"MEASURED chest_{case_name} job queue high-water mark: {end[0]}")
+        for c, sigma2 in expect["noise"].items():
+            got_n = end[1 + int(c)]
+            if sigma2 > 0:
+                ratio = got_n / sigma2
+                print(f"MEASURED chest_{case_name} noise variance carrier {c}: {got_n} (true {sigma2:.0f}, ratio {ratio:.3f})")
+                if not 0.8 <= ratio <= 1.25:
+                    failures.append(f"noise variance carrier {c} ratio {ratio:.3f}")
+            else:
+                print(f"MEASURED chest_{case_name} noise variance carrier {c}: {got_n} (noiseless)")
+                if got_n > 60:
+                    failures.append(f"noise variance carrier {c} {got_n} on a noiseless case")
+        if end[0] > 8:
+            failures.append("job queue above its depth")
+
+    for f in failures[:20]:
+        print("FAIL", f)
+    print(f"RESULT chest_{case_name} {'PASS' if not failures else 'FAIL'}")
+    return 0 if not failures else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("action", choices=["gen", "check"])
+    parser.add_argument("case", choices=sorted(CASES))
+    parser.add_argument("--dir", required=True)
+    parser.add_argument("--log")
+    args = parser.parse_args()
+    if args.action == "gen":
+        gen(args.case, args.dir)
+        return 0
+    return check(args.case, args.dir, args.log)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,702 @@
+module iw_chest_engine
+  import iw_pkg::*;
+  import iw_chest_pkg::*;
+  import iw_chest_tables_pkg::*;
+(
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  carrier_cfg_t [NumCarriers-1:0]             cfg_i,
+    input  epoch_t       [NumCarriers-1:0]             epoch_i,
+    input  logic         [NumCarriers-1:0][NoiseW-1:0] noise_var_i,
+    // queue head
+    input  logic                                       job_valid_i,
+    input  job_t                                       job_i,
+    output logic                                       job_pop_o,
+    // job setup lookups
+    output carrier_t                                   look_carrier_o,
+    output logic         [            1:0][FrameW-1:0] look_frame_o,
+    output logic         [            1:0][       3:0] look_meta_o,
+    output logic         [            1:0][       2:0] look_group_o,
+    input  meta_t        [            1:0]             meta_i,
+    input  stamp_t       [            1:0]             stamp_i,
+    output logic         [      SlotW-1:0]             look_slot_o,
+    input  logic                                       slot_valid_i,
+    output logic                                       ref_start_o,
+    output carrier_t                                   ref_carrier_o,
+    output logic         [     FrameW-1:0]             ref_frame_o,
+    // symbol memory read port
+    input  logic                                       ram_read_phase_i,
+    output logic                                       ram_re_o,
+    output logic         [   SymAddrW-1:0]             ram_addr_o,
+    input  logic         [   SymWordW-1:0]             ram_rdata_i,
+    // pilot table
+    output logic                                       table_re_o,
+    output logic         [ TableAddrW-1:0]             table_raddr_o,
+    input  cplx_t                                      table_rdata_i,
+    output logic                                       table_we_o,
+    output logic         [ TableAddrW-1:0]             table_waddr_o,
+    output cplx_t                                      table_wdata_o,
+    // results
+    output ref_sum_t                                   ref_sum_o,
+    output re_t                                        re_o
+);
+
+  `include "iw_assert.svh"
+
+  // pipeline timing: grid slot j issues at 3 j and 3 j + 1 and enters the
+  // window at 3 j + GridLat; bin v is filtered at v + FirAt and its re is
+  // loaded at v + LoadAt
+  localparam int unsigned CordicLat = CordicIter + 1;
+  localparam int unsigned GridLat = CordicLat + 3;
+  localparam int unsigned FirAt = GridLat + 11;
+  localparam int unsigned FirLat = 4;
+  localparam int unsigned LoadAt = FirAt + FirLat - 1;
+  localparam int unsigned ReadAt = LoadAt - 1;
+  localparam logic ReadParity = 1'(ReadAt % 2);
+  localparam int unsigned GridSlots = NumGridPilots + 4;
+  localparam int unsigned DataEnd = LoadAt + NumActive + 1;
+  localparam int unsigned RefBins = NumBinsOut;
+  localparam int unsigned RefEnd = RefBins + 1 + CordicLat + 4;
+  localparam int unsigned PilotW = SampleW + 3;
+  localparam int unsigned RotW = PilotW + 4;
+  localparam int unsigned GridValW = SampleW + 2;
+  localparam int unsigned ProdW = GridValW + 16;
+  localparam int unsigned SumW = ProdW + 3;
+  localparam int unsigned TimeW = 10;
+  localparam logic signed [15:0] InvGain = 16'sd19898;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StLoad,
+    StSetup,
+    StAlign,
+    StRun,
+    StRefRun
+  } state_e;
+
+  state_e state_q, state_d;
+  job_t job_q;
+  logic [1:0] set_q;
+  logic [DataIdxW-1:0] ndata_q;
+  logic [NoiseW-1:0] noise_q;
+  phase_t phase_n_q;
+  logic [1:0] setup_r_q;
+  logic [TimeW-1:0] time_q;
+
+  // per pilot phase: weights in quarters, block parity, rotation
+  logic [2:0] weight_early_q[4], weight_late_q[4];
+  logic block_early_q[4], block_late_q[4];
+  phase_t dphase_early_q[4], dphase_late_q[4];
+  logic signed [WinOffW-1:0] dwin_early_q[4], dwin_late_q[4];
+
+  // setup of pilot phase r
+  logic [1:0] delta;
+  logic signed [DataIdxW+1:0] early_m, late_m;
+  logic early_ref;
+  logic early_ok, late_ok;
+  logic [BlockW-1:0] early_block, late_block;
+
+  assign delta = job_q.data_index[1:0] - setup_r_q;
+  assign early_m = (DataIdxW + 2)'(job_q.data_index) - (DataIdxW + 2)'(delta);
+  assign late_m = early_m + (DataIdxW + 2)'(4);
+  assign early_ref = early_m < 0;
+  assign early_block = early_ref ? '0 : BlockW'(early_m >>> 2) + 1'b1;
+  assign late_block = BlockW'(late_m >>> 2) + 1'b1;
+
+  always_comb begin
+    look_carrier_o = job_i.carrier;
+    look_frame_o = '0;
+    look_meta_o = '0;
+    look_group_o = '0;
+    look_slot_o = job_i.slot;
+    if (state_q == StLoad || state_q == StIdle) begin
+      look_frame_o[0] = job_i.frame;
+      look_meta_o[0]  = {1'b0, job_i.data_index[2:0]};
+    end else begin
+      look_carrier_o = job_q.carrier;
+      look_slot_o = job_q.slot;
+      look_frame_o[0] = job_q.frame;
+      look_frame_o[1] = job_q.frame;
+      look_meta_o[0] = early_ref ? 4'(MetaRef) : {1'b0, early_m[2:0]};
+      look_meta_o[1] = {1'b0, late_m[2:0]};
+      look_group_o[0] = {early_ref ? 1'b1 : early_m[2], setup_r_q};
+      look_group_o[1] = {late_m[2], setup_r_q};
+    end
+  end
+
+  assign early_ok = stamp_i[0].valid && (stamp_i[0].frame == job_q.frame) &&
+                    (stamp_i[0].block == early_block);
+  assign late_ok = (delta != 2'd0) && (late_m < (DataIdxW + 2)'(ndata_q)) && stamp_i[1].valid &&
+                   (stamp_i[1].frame == job_q.frame) && (stamp_i[1].block == late_block);
+
+  // job start
+  logic job_live;
+  assign job_live = job_valid_i && (job_i.epoch == epoch_i[job_i.carrier]) && slot_valid_i;
+
+  always_comb begin
+    state_d   = state_q;
+    job_pop_o = 1'b0;
+    case (state_q)
+      StIdle: begin
+        if (job_valid_i) begin
+          job_pop_o = 1'b1;
+          state_d   = job_live ? StLoad : StIdle;
+        end
+      end
+      StLoad:  state_d = job_q.ref_job ? StAlign : StSetup;
+      StSetup: begin
+        if (setup_r_q == 2'd3) begin
+          state_d = StAlign;
+        end
+      end
+      StAlign: begin
+        if (ram_read_phase_i == (job_q.ref_job ? 1'b0 : ReadParity)) begin
+          state_d = job_q.ref_job ? StRefRun : StRun;
+        end
+      end
+      StRun: begin
+        if (time_q == TimeW'(DataEnd)) begin
+          state_d = StIdle;
+        end
+      end
+      StRefRun: begin
+        if (time_q == TimeW'(RefEnd)) begin
+          state_d = StIdle;
+        end
+      end
+      default: state_d = StIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+      job_q <= '0;
+      set_q <= '0;
+      ndata_q <= '0;
+      noise_q <= '0;
+      phase_n_q <= '0;
+      setup_r_q <= '0;
+      time_q <= '0;
+    end else begin
+      state_q <= state_d;
+      if (state_q == StIdle && job_valid_i) begin
+        job_q <= job_i;
+        set_q <= cfg_i[job_i.carrier].interp_set;
+        ndata_q <= cfg_i[job_i.carrier].n_data;
+        noise_q <= noise_var_i[job_i.carrier];
+        phase_n_q <= meta_i[0].phase;
+      end
+      setup_r_q <= (state_q == StSetup) ? setup_r_q + 1'b1 : '0;
+      time_q <= (state_q == StRun || state_q == StRefRun) ? time_q + 1'b1 : '0;
+    end
+  end
+
+  assign ref_start_o   = (state_q == StLoad) && job_q.ref_job;
+  assign ref_carrier_o = job_q.carrier;
+  assign ref_frame_o   = job_q.frame;
+
+  // weights and rotations of pilot phase r
+  always_ff @(posedge clk_i) begin
+    if (state_q == StSetup) begin
+      block_early_q[setup_r_q] <= early_ref ? 1'b1 : early_m[2];
+      block_late_q[setup_r_q] <= late_m[2];
+      dphase_early_q[setup_r_q] <= phase_n_q - meta_i[0].phase;
+      dphase_late_q[setup_r_q] <= phase_n_q - meta_i[1].phase;
+      dwin_early_q[setup_r_q] <= job_q.win_offset - meta_i[0].win_offset;
+      dwin_late_q[setup_r_q] <= job_q.win_offset - meta_i[1].win_offset;
+      if (early_ok && late_ok) begin
+        weight_early_q[setup_r_q] <= 3'd4 - 3'(delta);
+        weight_late_q[setup_r_q]  <= 3'(delta);
+      end else if (early_ok) begin
+        weight_early_q[setup_r_q] <= 3'd4;
+        weight_late_q[setup_r_q]  <= 3'd0;
+      end else if (late_ok) begin
+        weight_early_q[setup_r_q] <= 3'd0;
+        weight_late_q[setup_r_q]  <= 3'd4;
+      end else begin
+        weight_early_q[setup_r_q] <= 3'd0;
+        weight_late_q[setup_r_q]  <= 3'd0;
+      end
+    end
+  end
+
+  // grid issue, early pilot at 3 j and late pilot at 3 j + 1
+  logic run, ref_run;
+  logic [8:0] slot_q;
+  logic [1:0] sub_q;
+  logic signed [9:0] grid_k_q;
+
+  assign run = state_q == StRun;
+  assign ref_run = state_q == StRefRun;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= '0;
+      sub_q <= '0;
+      grid_k_q <= '0;
+    end else if (!run) begin
+      slot_q <= '0;
+      sub_q <= '0;
+      grid_k_q <= -10'sd383;
+    end else begin
+      if (sub_q == 2'd2) begin
+        sub_q <= '0;
+        slot_q <= slot_q + 1'b1;
+        grid_k_q <= grid_k_q + 10'sd3;
+      end else begin
+        sub_q <= sub_q + 1'b1;
+      end
+    end
+  end
+
+  logic issue, issue_late, issue_pilot;
+  logic [1:0] issue_r;
+  logic [2:0] issue_weight;
+
+  assign issue = run && (sub_q != 2'd2) && (slot_q < 9'(GridSlots));
+  assign issue_late = sub_q[0];
+  assign issue_r = slot_q[1:0];
+  assign issue_weight = issue_late ? weight_late_q[issue_r] : weight_early_q[issue_r];
+  assign issue_pilot = issue && (slot_q < 9'(NumGridPilots)) && (issue_weight != 3'd0);
+
+  // stage s0: table read and delay ramp product
+  logic s0_valid, s0_late, s0_pilot;
+  logic [2:0] s0_weight;
+  phase_t s0_dphase;
+  logic signed [25:0] s0_ramp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s0_valid <= 1'b0;
+    end else begin
+      s0_valid <= issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s0_late   <= issue_late;
+    s0_pilot  <= issue_pilot;
+    s0_weight <= issue_weight;
+    s0_dphase <= issue_late ? dphase_late_q[issue_r] : dphase_early_q[issue_r];
+    s0_ramp   <= 26'(grid_k_q) * 26'(issue_late ? dwin_late_q[issue_r] : dwin_early_q[issue_r]);
+  end
+
+  // stage s1: weighted pilot and angle into the rotator, shared with the reference job
+  logic signed [PilotW-1:0] pilot_re, pilot_im;
+  logic signed [PilotW-1:0] weighted_re, weighted_im;
+  phase_t data_angle;
+
+  assign pilot_re = s0_pilot ? PilotW'(table_rdata_i.re) : '0;
+  assign pilot_im = s0_pilot ? PilotW'(table_rdata_i.im) : '0;
+  assign weighted_re = PilotW'(s0_weight) * pilot_re;
+  assign weighted_im = PilotW'(s0_weight) * pilot_im;
+  assign data_angle = s0_dphase + phase_t'((s0_ramp + 26'sd2) >>> 2);
+
+  // reference bins, u = v - q'
+  logic ref_bin_valid;
+  cplx_t ref_bin;
+  logic [1:0] ref_phase3_q;
+  logic signed [9:0] ref_grid_q;
+  logic ref_is_grid;
+
+  assign ref_is_grid = ref_bin_valid && (ref_phase3_q == 2'd0) && (ref_grid_q >= 0) &&
+                       (ref_grid_q < 10'sd256);
+
+  logic rot_valid;
+  logic signed [RotW-1:0] rot_x, rot_y;
+  logic [15:0] rot_angle;
+  logic [9:0] rot_side;
+  logic out_valid;
+  logic signed [RotW-1:0] out_x, out_y;
+  logic [9:0] out_side;
+
+  always_comb begin
+    if (ref_run) begin
+      rot_valid = ref_is_grid;
+      rot_x = RotW'(ref_bin.re);
+      rot_y = RotW'(ref_bin.im);
+      rot_angle = ZcAngle[ref_grid_q[7:0]];
+      rot_side = {2'b10, ref_grid_q[7:0]};
+    end else begin
+      rot_valid = s0_valid;
+      rot_x = RotW'(weighted_re);
+      rot_y = RotW'(weighted_im);
+      rot_angle = data_angle;
+      rot_side = {1'b0, s0_late, 8'd0};
+    end
+  end
+
+  iw_chest_cordic_pipe #(
+      .Width(RotW),
+      .SideW(10)
+  ) u_rotator (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(rot_valid),
+      .x_i    (rot_x),
+      .y_i    (rot_y),
+      .angle_i(rot_angle),
+      .side_i (rot_side),
+      .valid_o(out_valid),
+      .x_o    (out_x),
+      .y_o    (out_y),
+      .side_o (out_side)
+  );
+
+  // grid value from the early and late lanes
+  logic signed [RotW-1:0] early_x_q, early_y_q;
+  logic grid_push;
+  logic signed [RotW:0] grid_sum_re, grid_sum_im;
+
+  assign grid_push   = out_valid && !out_side[9] && out_side[8];
+  assign grid_sum_re = (RotW + 1)'(early_x_q) + (RotW + 1)'(out_x) + (RotW + 1)'(2);
+  assign grid_sum_im = (RotW + 1)'(early_y_q) + (RotW + 1)'(out_y) + (RotW + 1)'(2);
+
+  always_ff @(posedge clk_i) begin
+    if (out_valid && !out_side[9] && !out_side[8]) begin
+      early_x_q <= out_x;
+      early_y_q <= out_y;
+    end
+  end
+
+  logic signed [GridValW-1:0] window_re_q[FirTaps];
+  logic signed [GridValW-1:0] window_im_q[FirTaps];
+
+  always_ff @(posedge clk_i) begin
+    if (grid_push) begin
+      for (int t = 0; t < FirTaps - 1; t++) begin
+        window_re_q[t] <= window_re_q[t+1];
+        window_im_q[t] <= window_im_q[t+1];
+      end
+      window_re_q[FirTaps-1] <= GridValW'(grid_sum_re >>> 2);
+      window_im_q[FirTaps-1] <= GridValW'(grid_sum_im >>> 2);
+    end
+  end
+
+  // coefficient row of the next bin, g0 = floor((v - 1) / 3), d = v - 1 - 3 g0
+  logic fir_load;
+  logic signed [9:0] fir_g0_q;
+  logic [1:0] fir_d_q;
+  logic [3:0] fir_edge;
+  logic signed [15:0] coef_q[FirTaps];
+
+  assign fir_load = run && (time_q >= TimeW'(FirAt - 1)) && (time_q < TimeW'(FirAt - 1 + NumActive + 1));
+
+  always_comb begin
+    if (fir_g0_q <= 10'sd2) begin
+      fir_edge = 4'(fir_g0_q + 10'sd2);
+    end else if (fir_g0_q >= 10'sd252) begin
+      fir_edge = 4'(fir_g0_q - 10'sd247);
+    end else begin
+      fir_edge = 4'd0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fir_g0_q <= '0;
+      fir_d_q  <= '0;
+    end else if (!fir_load) begin
+      fir_g0_q <= -10'sd1;
+      fir_d_q  <= 2'd2;
+    end else if (fir_d_q == 2'd2) begin
+      fir_d_q  <= 2'd0;
+      fir_g0_q <= fir_g0_q + 1'b1;
+    end else begin
+      fir_d_q <= fir_d_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < FirTaps; t++) begin
+      coef_q[t] <= FirCoef[set_q][fir_edge][fir_d_q][t];
+    end
+  end
+
+  // fir: products, two adder levels, round and saturate
+  logic signed [ProdW-1:0] prod_re_q[FirTaps], prod_im_q[FirTaps];
+  logic signed [SumW-1:0] pair_re_q[4], pair_im_q[4];
+  logic signed [SumW-1:0] quad_re_q[2], quad_im_q[2];
+  logic signed [SumW-1:0] total_re, total_im;
+  logic signed [SumW-1:0] scaled_re, scaled_im;
+
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < FirTaps; t++) begin
+      prod_re_q[t] <= ProdW'(window_re_q[t]) * ProdW'(coef_q[t]);
+      prod_im_q[t] <= ProdW'(window_im_q[t]) * ProdW'(coef_q[t]);
+    end
+    for (int p = 0; p < 4; p++) begin
+      pair_re_q[p] <= SumW'(prod_re_q[2*p]) + SumW'(prod_re_q[2*p+1]);
+      pair_im_q[p] <= SumW'(prod_im_q[2*p]) + SumW'(prod_im_q[2*p+1]);
+    end
+    for (int p = 0; p < 2; p++) begin
+      quad_re_q[p] <= pair_re_q[2*p] + pair_re_q[2*p+1];
+      quad_im_q[p] <= pair_im_q[2*p] + pair_im_q[2*p+1];
+    end
+  end
+
+  assign total_re  = quad_re_q[0] + quad_re_q[1] + SumW'(1 << (CoefFrac - 1));
+  assign total_im  = quad_im_q[0] + quad_im_q[1] + SumW'(1 << (CoefFrac - 1));
+  assign scaled_re = total_re >>> CoefFrac;
+  assign scaled_im = total_im >>> CoefFrac;
+
+  function automatic logic signed [SampleW-1:0] saturate(logic signed [SumW-1:0] value);
+    if (value > SumW'(2 ** (SampleW - 1) - 1)) begin
+      return SampleW'(2 ** (SampleW - 1) - 1);
+    end else if (value < -SumW'(2 ** (SampleW - 1))) begin
+      return SampleW'(-(2 ** (SampleW - 1)));
+    end
+    return SampleW'(value);
+  endfunction
+
+  // stored bins, word (v + 4) / 2 read one clock before v is needed
+  logic data_read, ref_read;
+  logic [SymWordAddrW-1:0] read_word;
+  logic read_low_q, read_high_q;
+  cplx_t high_q;
+  cplx_t bin_now;
+
+  assign data_read = run && (time_q >= TimeW'(ReadAt)) && (time_q <= TimeW'(ReadAt + NumActive)) &&
+                     (time_q[0] == ReadParity);
+  assign ref_read = ref_run && (time_q < TimeW'(2 * SlotWords)) && !time_q[0];
+  assign read_word = ref_run ? SymWordAddrW'(time_q >> 1) : SymWordAddrW'(((time_q - TimeW'(ReadAt)) >> 1) + TimeW'(2));
+  assign ram_re_o = data_read || ref_read;
+  assign ram_addr_o = {job_q.carrier, slot_base(job_q.slot) + 11'(read_word)};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_low_q  <= 1'b0;
+      read_high_q <= 1'b0;
+    end else begin
+      read_low_q  <= ram_re_o;
+      read_high_q <= read_low_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_low_q) begin
+      high_q <= ram_rdata_i[SymWordW-1-:$bits(cplx_t)];
+    end
+  end
+
+  assign bin_now = read_low_q ? ram_rdata_i[$bits(cplx_t)-1:0] : high_q;
+  assign ref_bin_valid = ref_run && (read_low_q || read_high_q);
+  assign ref_bin = bin_now;
+
+  // reference grid counters from u = -4 - q'
+  logic signed [5:0] ref_start_u;
+  assign ref_start_u = -6'sd5 - 6'(job_q.bin_shift);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_phase3_q <= '0;
+      ref_grid_q   <= '0;
+    end else if (!ref_run || !ref_bin_valid) begin
+      if (!ref_run) begin
+        // (u - 1) mod 3 and floor((u - 1) / 3) for u - 1 in -9 .. -1
+        case (ref_start_u)
+          -6'sd9: begin
+            ref_phase3_q <= 2'd0;
+            ref_grid_q   <= -10'sd3;
+          end
+          -6'sd8: begin
+            ref_phase3_q <= 2'd1;
+            ref_grid_q   <= -10'sd3;
+          end
+          -6'sd7: begin
+            ref_phase3_q <= 2'd2;
+            ref_grid_q   <= -10'sd3;
+          end
+          -6'sd6: begin
+            ref_phase3_q <= 2'd0;
+            ref_grid_q   <= -10'sd2;
+          end
+          -6'sd5: begin
+            ref_phase3_q <= 2'd1;
+            ref_grid_q   <= -10'sd2;
+          end
+          -6'sd4: begin
+            ref_phase3_q <= 2'd2;
+            ref_grid_q   <= -10'sd2;
+          end
+          -6'sd3: begin
+            ref_phase3_q <= 2'd0;
+            ref_grid_q   <= -10'sd1;
+          end
+          -6'sd2: begin
+            ref_phase3_q <= 2'd1;
+            ref_grid_q   <= -10'sd1;
+          end
+          default: begin
+            ref_phase3_q <= 2'd2;
+            ref_grid_q   <= -10'sd1;
+          end
+        endcase
+      end
+    end else if (ref_phase3_q == 2'd2) begin
+      ref_phase3_q <= 2'd0;
+      ref_grid_q   <= ref_grid_q + 1'b1;
+    end else begin
+      ref_phase3_q <= ref_phase3_q + 1'b1;
+    end
+  end
+
+  // reference pilots: cordic gain removed, written one in three clocks
+  logic signed [RotW+14:0] ref_scaled_re, ref_scaled_im;
+  logic ref_out;
+
+  assign ref_out = out_valid && out_side[9];
+  assign ref_scaled_re = ((RotW + 15)'(out_x) * (RotW + 15)'(InvGain) + (RotW + 15)'(1 << 14)) >>> 15;
+  assign ref_scaled_im = ((RotW + 15)'(out_y) * (RotW + 15)'(InvGain) + (RotW + 15)'(1 << 14)) >>> 15;
+
+  function automatic logic signed [SampleW-1:0] saturate_ref(logic signed [RotW+14:0] value);
+    if (value > (RotW + 15)'(2 ** (SampleW - 1) - 1)) begin
+      return SampleW'(2 ** (SampleW - 1) - 1);
+    end else if (value < -(RotW + 15)'(2 ** (SampleW - 1))) begin
+      return SampleW'(-(2 ** (SampleW - 1)));
+    end
+    return SampleW'(value);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_we_o <= 1'b0;
+    end else begin
+      table_we_o <= ref_run && ref_out;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    table_waddr_o <= {job_q.carrier, job_q.frame[0], 1'b1, out_side[7:0]};
+    table_wdata_o.re <= saturate_ref(ref_scaled_re);
+    table_wdata_o.im <= saturate_ref(ref_scaled_im);
+  end
+
+  // slope sum over adjacent reference pilots
+  cplx_t ref_prev_q;
+  logic  ref_have_prev_q;
+  logic  ref_prod_valid_q;
+  logic signed [2*SampleW:0] ref_prod_re_q, ref_prod_im_q;
+  logic signed [RefSumW-1:0] ref_acc_re_q, ref_acc_im_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_have_prev_q <= 1'b0;
+      ref_prod_valid_q <= 1'b0;
+      ref_acc_re_q <= '0;
+      ref_acc_im_q <= '0;
+    end else if (!ref_run) begin
+      ref_have_prev_q <= 1'b0;
+      ref_prod_valid_q <= 1'b0;
+      ref_acc_re_q <= '0;
+      ref_acc_im_q <= '0;
+    end else begin
+      ref_prod_valid_q <= table_we_o && ref_have_prev_q;
+      if (table_we_o) begin
+        ref_have_prev_q <= 1'b1;
+      end
+      if (ref_prod_valid_q) begin
+        ref_acc_re_q <= ref_acc_re_q + RefSumW'(ref_prod_re_q);
+        ref_acc_im_q <= ref_acc_im_q + RefSumW'(ref_prod_im_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (table_we_o) begin
+      ref_prev_q <= table_wdata_o;
+      ref_prod_re_q <= (2 * SampleW + 1)'(table_wdata_o.re) * (2 * SampleW + 1)'(ref_prev_q.re) +
+                       (2 * SampleW + 1)'(table_wdata_o.im) * (2 * SampleW + 1)'(ref_prev_q.im);
+      ref_prod_im_q <= (2 * SampleW + 1)'(table_wdata_o.im) * (2 * SampleW + 1)'(ref_prev_q.re) -
+                       (2 * SampleW + 1)'(table_wdata_o.re) * (2 * SampleW + 1)'(ref_prev_q.im);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_sum_o <= '0;
+    end else begin
+      ref_sum_o.valid <= ref_run && (time_q == TimeW'(RefEnd));
+      ref_sum_o.carrier <= job_q.carrier;
+      ref_sum_o.epoch <= job_q.epoch;
+      ref_sum_o.re <= CordicW'(ref_acc_re_q >>> 8);
+      ref_sum_o.im <= CordicW'(ref_acc_im_q >>> 8);
+    end
+  end
+
+  // pilot table reads
+  assign table_re_o = issue_pilot;
+  assign table_raddr_o = {
+    job_q.carrier,
+    job_q.frame[0],
+    issue_late ? block_late_q[issue_r] : block_early_q[issue_r],
+    slot_q[7:0]
+  };
+
+  // output counters and resource elements
+  logic out_run;
+  logic [VW-1:0] out_v_q;
+  logic [1:0] out_d_q;
+  logic [7:0] out_g_q;
+  logic [3:0] out_cp_q;
+  logic out_pilot;
+
+  assign out_run = run && (time_q >= TimeW'(LoadAt)) && (time_q <= TimeW'(LoadAt + NumActive));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_v_q  <= '0;
+      out_d_q  <= '0;
+      out_g_q  <= '0;
+      out_cp_q <= '0;
+    end else if (!out_run) begin
+      out_v_q  <= '0;
+      out_d_q  <= 2'd2;
+      out_g_q  <= '1;
+      out_cp_q <= '0;
+    end else begin
+      out_v_q <= out_v_q + 1'b1;
+      if (out_d_q == 2'd2) begin
+        out_d_q <= '0;
+        out_g_q <= out_g_q + 1'b1;
+      end else begin
+        out_d_q <= out_d_q + 1'b1;
+      end
+      if (out_v_q == ContPilotV[out_cp_q] && out_cp_q != 4'd15) begin
+        out_cp_q <= out_cp_q + 1'b1;
+      end
+    end
+  end
+
+  assign out_pilot = ((out_d_q == 2'd0) && (out_g_q[1:0] == job_q.data_index[1:0]) &&
+                      (out_v_q <= VW'(766))) || (out_v_q == ContPilotV[out_cp_q]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      re_o <= '0;
+    end else begin
+      re_o.valid <= out_run && (out_v_q != VW'(DcIndex));
+      re_o.tag.carrier <= job_q.carrier;
+      re_o.tag.epoch <= job_q.epoch;
+      re_o.tag.kind <= SymD;
+      re_o.tag.frame <= job_q.frame;
+      re_o.tag.data_index <= job_q.data_index;
+      re_o.tag.win_offset <= job_q.win_offset;
+      re_o.tag.bin_shift <= job_q.bin_shift;
+      re_o.tag.first <= out_v_q == '0;
+      re_o.tag.last <= out_v_q == VW'(NumActive);
+      re_o.v <= out_v_q;
+      re_o.pilot <= out_pilot;
+      re_o.y <= bin_now;
+      re_o.h.re <= saturate(scaled_re);
+      re_o.h.im <= saturate(scaled_im);
+      re_o.noise_var <= noise_q;
+    end
+  end
+
+  `IW_ASSERT(read_on_read_phase_a, !ram_re_o || ram_read_phase_i)
+  `IW_ASSERT(pop_only_idle_a, !job_pop_o || (state_q == StIdle))
+  `IW_ASSERT_KNOWN(re_valid_known_a, re_o.valid)
+
+endmodule

@@ -1,0 +1,663 @@
+module iw_chest_meas
+  import iw_pkg::*;
+  import iw_chest_pkg::*;
+  import iw_chest_tables_pkg::*;
+(
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic        [NumCarriers-1:0]             restart_i,
+    input  epoch_t      [NumCarriers-1:0]             epoch_i,
+    input  sym_evt_t                                  start_i,
+    input  sym_evt_t                                  done_i,
+    input  cp_evt_t                                   cp_i,
+    input  capture_t                                  capture_i,
+    input  rsearch_t                                  rsearch_i,
+    input  ref_sum_t                                  ref_sum_i,
+    output sym_done_t                                 done_o,
+    output rsearch_t                                  rsearch_o,
+    output track_meas_t                               meas_o,
+    output logic        [NumCarriers-1:0][NoiseW-1:0] noise_var_o
+);
+
+  `include "iw_assert.svh"
+
+  localparam int unsigned ProductW = 2 * SampleW + 1;
+  localparam int unsigned ScaledW = ProductW - 6;
+  localparam int unsigned AccW = CordicW;
+  localparam int unsigned FifoDepth = 4;
+  localparam logic signed [16:0] TwoMagGain = 17'sd48334;
+  localparam logic signed [17:0] RefDelayGain = 18'sd87381;
+  localparam logic signed [11:0] SlopeGain = 12'sd706;
+
+  // per carrier: previous stored symbol and averages
+  typedef struct packed {
+    logic valid;
+    logic is_ref;
+    logic [FrameW-1:0] frame;
+    logic [DataIdxW-1:0] data_index;
+    logic signed [WinOffW-1:0] win_offset;
+    phase_t phase;
+    logic [EnergyW-1:0] energy;
+  } prev_t;
+
+  prev_t prev_q[NumCarriers];
+  logic [NumCarriers-1:0] ref_ok_q;
+  logic [NoiseW+1:0] noise_q[NumCarriers];
+  logic [NumCarriers-1:0] noise_fresh_q;
+
+  logic done_pending_q;
+
+  // symbol being written
+  sym_info_t cur_q;
+  logic cur_live_q;
+  logic sym_active_q;
+  logic pair_q, pair_ref_q;
+  logic signed [WinOffW-1:0] dwin_q;
+  logic [EnergyW-1:0] energy_q;
+  logic signed [AccW-1:0] upper_re_q, upper_im_q, lower_re_q, lower_im_q;
+
+  prev_t start_prev;
+  sym_info_t start_info;
+  logic start_live;
+
+  assign start_info = start_i.info;
+  assign start_prev = prev_q[start_info.carrier];
+  assign start_live = start_i.valid && (start_info.epoch == epoch_i[start_info.carrier]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_q <= '0;
+      cur_live_q <= 1'b0;
+      sym_active_q <= 1'b0;
+      pair_q <= 1'b0;
+      pair_ref_q <= 1'b0;
+      dwin_q <= '0;
+    end else begin
+      if (start_live) begin
+        sym_active_q <= 1'b1;
+      end else if (done_i.valid) begin
+        sym_active_q <= 1'b0;
+      end
+      if (start_live) begin
+        cur_q <= start_info;
+        cur_live_q <= 1'b1;
+        dwin_q <= start_info.win_offset - start_prev.win_offset;
+        pair_ref_q <= start_info.data_index == '0;
+        if (start_info.kind != SymD || !start_prev.valid || (start_prev.frame != start_info.frame)) begin
+          pair_q <= 1'b0;
+        end else if (start_info.data_index == '0) begin
+          pair_q <= start_prev.is_ref && ref_ok_q[start_info.carrier];
+        end else begin
+          pair_q <= !start_prev.is_ref && (start_prev.data_index == start_info.data_index - 1'b1);
+        end
+      end
+      if (cur_live_q && restart_i[cur_q.carrier]) begin
+        cur_live_q <= 1'b0;
+      end
+    end
+  end
+
+  // previous continual pilots, 16 per carrier
+  logic prev_we, prev_re;
+  logic [5:0] prev_waddr, prev_raddr;
+  cplx_t prev_wdata, prev_rdata;
+
+  iw_ram_2p #(
+      .Depth(NumCarriers * NumContPilots),
+      .Width($bits(cplx_t))
+  ) u_prev_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (prev_we),
+      .waddr_i(prev_waddr),
+      .wdata_i(prev_wdata),
+      .re_i   (prev_re),
+      .raddr_i(prev_raddr),
+      .rdata_o(prev_rdata)
+  );
+
+  // r capture at five shifts
+  logic capture_re;
+  logic [6:0] capture_raddr;
+  cplx_t capture_rdata;
+
+  iw_ram_2p #(
+      .Depth(5 * NumContPilots),
+      .Width($bits(cplx_t))
+  ) u_capture_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (capture_i.valid),
+      .waddr_i(capture_i.addr),
+      .wdata_i(capture_i.data),
+      .re_i   (capture_re),
+      .raddr_i(capture_raddr),
+      .rdata_o(capture_rdata)
+  );
+
+  // continual pilot pipeline: read previous, products, angle
+  logic cp1_valid_q, cp2_valid_q;
+  logic [3:0] cp1_index_q, cp2_index_q;
+  cplx_t cp1_data_q;
+  logic signed [ProductW-1:0] cp2_rr_q, cp2_ii_q, cp2_ir_q, cp2_ri_q;
+  logic [ProductW-1:0] cp2_energy_q;
+  logic signed [25:0] cp2_ramp_q;
+  logic cp_take;
+
+  assign cp_take = cp_i.valid && cur_live_q;
+  assign prev_re = cp_take;
+  assign prev_raddr = {cur_q.carrier, cp_i.index};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cp1_valid_q <= 1'b0;
+      cp2_valid_q <= 1'b0;
+    end else begin
+      cp1_valid_q <= cp_take;
+      cp2_valid_q <= cp1_valid_q && cur_live_q;
+    end
+  end
+
+  logic signed [10:0] cp1_k;
+  assign cp1_k = 11'(ContPilotV[cp1_index_q]) - 11'sd384;
+
+  always_ff @(posedge clk_i) begin
+    cp1_index_q <= cp_i.index;
+    cp1_data_q <= cp_i.data;
+    cp2_index_q <= cp1_index_q;
+    cp2_rr_q <= ProductW'(cp1_data_q.re) * ProductW'(prev_rdata.re);
+    cp2_ii_q <= ProductW'(cp1_data_q.im) * ProductW'(prev_rdata.im);
+    cp2_ir_q <= ProductW'(cp1_data_q.im) * ProductW'(prev_rdata.re);
+    cp2_ri_q <= ProductW'(cp1_data_q.re) * ProductW'(prev_rdata.im);
+    cp2_energy_q <= ProductW'(ProductW'(cp1_data_q.re) * ProductW'(cp1_data_q.re) +
+                              ProductW'(cp1_data_q.im) * ProductW'(cp1_data_q.im));
+    cp2_ramp_q <= 26'(cp1_k) * 26'(dwin_q);
+  end
+
+  // current pilots become the previous ones; the r copy waits for a free port
+  logic copy_active_q;
+  logic [4:0] copy_step_q;
+  logic copy_read_q;
+  logic [3:0] copy_index_q;
+  carrier_t copy_carrier_q;
+  logic [2:0] copy_set_q;
+
+  assign prev_we = (cp1_valid_q && cur_live_q) || copy_read_q;
+  assign prev_waddr = (cp1_valid_q && cur_live_q) ? {cur_q.carrier, cp1_index_q} : {copy_carrier_q, copy_index_q};
+  assign prev_wdata = (cp1_valid_q && cur_live_q) ? cp1_data_q : capture_rdata;
+
+  // a copy read is only issued when the write port is free one clock later
+  logic copy_go;
+  assign copy_go = copy_active_q && !cp_take && (copy_step_q < 5'd16);
+  assign capture_re = copy_go;
+  assign capture_raddr = 7'(32'(copy_set_q) * 16 + 32'(copy_step_q));
+
+  // the result may come before r's done event is through, so it waits for it
+  rsearch_t rsearch_q;
+  logic rsearch_take;
+  logic rsearch_live;
+  logic [BinShiftW:0] shift_offset;
+  prev_t rsearch_prev;
+
+  assign rsearch_take = rsearch_q.valid && !done_pending_q && !done_i.valid;
+  assign rsearch_prev = prev_q[rsearch_q.carrier];
+  assign shift_offset = (BinShiftW + 1)'(rsearch_q.shift) + (BinShiftW + 1)'(4);
+  assign rsearch_live = rsearch_take && rsearch_q.pass &&
+                        (rsearch_q.epoch == epoch_i[rsearch_q.carrier]) && rsearch_prev.valid &&
+                        rsearch_prev.is_ref && (rsearch_prev.frame == rsearch_q.frame) &&
+                        !shift_offset[0] && (shift_offset <= (BinShiftW + 1)'(8));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsearch_q <= '0;
+      rsearch_o <= '0;
+    end else begin
+      rsearch_o <= rsearch_q;
+      rsearch_o.valid <= rsearch_take;
+      rsearch_o.pass <= rsearch_live;
+      if (rsearch_i.valid) begin
+        rsearch_q <= rsearch_i;
+      end else if (rsearch_take) begin
+        rsearch_q.valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_active_q <= 1'b0;
+      copy_step_q <= '0;
+      copy_read_q <= 1'b0;
+      copy_index_q <= '0;
+      copy_carrier_q <= '0;
+      copy_set_q <= '0;
+    end else begin
+      copy_read_q  <= copy_go;
+      copy_index_q <= copy_step_q[3:0];
+      if (rsearch_live) begin
+        copy_active_q <= 1'b1;
+        copy_step_q <= '0;
+        copy_carrier_q <= rsearch_q.carrier;
+        copy_set_q <= 3'(shift_offset >> 1);
+      end else if (copy_go) begin
+        copy_step_q <= copy_step_q + 1'b1;
+      end else if (copy_active_q && (copy_step_q == 5'd16) && !copy_read_q) begin
+        copy_active_q <= 1'b0;
+      end
+      if (copy_active_q && restart_i[copy_carrier_q]) begin
+        copy_active_q <= 1'b0;
+      end
+    end
+  end
+
+  logic copy_finish;
+  assign copy_finish = copy_active_q && (copy_step_q == 5'd16) && !copy_read_q &&
+                       !restart_i[copy_carrier_q];
+
+  // rotation requests, products rounded by 6 bits
+  typedef struct packed {
+    logic upper;
+    logic signed [ScaledW-1:0] re;
+    logic signed [ScaledW-1:0] im;
+    phase_t angle;
+  } rot_req_t;
+
+  rot_req_t fifo_q[FifoDepth];
+  logic [2:0] fifo_count_q;
+  logic fifo_push, fifo_pop;
+  rot_req_t fifo_in;
+  logic signed [ProductW:0] sum_re, sum_im;
+
+  assign sum_re = (ProductW + 1)'(cp2_rr_q) + (ProductW + 1)'(cp2_ii_q) + (ProductW + 1)'(32);
+  assign sum_im = (ProductW + 1)'(cp2_ir_q) - (ProductW + 1)'(cp2_ri_q) + (ProductW + 1)'(32);
+  logic [1:0] fifo_slot;
+  assign fifo_slot = 2'(fifo_count_q - 3'(fifo_pop));
+  assign fifo_push = cp2_valid_q && pair_q;
+  assign fifo_in.upper = cp2_index_q[3];
+  assign fifo_in.re = ScaledW'(sum_re >>> 6);
+  assign fifo_in.im = ScaledW'(sum_im >>> 6);
+  assign fifo_in.angle = phase_t'(-((cp2_ramp_q + 26'sd2) >>> 2)) +
+                         (pair_ref_q ? phase_t'(ContPilotRho[cp2_index_q]) : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fifo_count_q <= '0;
+      energy_q <= '0;
+    end else begin
+      fifo_count_q <= fifo_count_q + 3'(fifo_push) - 3'(fifo_pop);
+      if (start_live) begin
+        energy_q <= '0;
+      end else if (cp2_valid_q) begin
+        energy_q <= energy_q + EnergyW'(cp2_energy_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fifo_pop) begin
+      for (int f = 0; f < FifoDepth - 1; f++) begin
+        fifo_q[f] <= fifo_q[f+1];
+      end
+    end
+    if (fifo_push) begin
+      fifo_q[fifo_slot] <= fifo_in;
+    end
+  end
+
+  // shared cordic
+  typedef enum logic [3:0] {
+    StIdle,
+    StRotate,
+    StVectorUpper,
+    StVectorLower,
+    StVectorSum,
+    StFinish,
+    StFinish2,
+    StFinish3,
+    StVectorRef,
+    StRefOut
+  } state_e;
+
+  state_e state_q, state_d;
+  logic cordic_start, cordic_vector, cordic_busy, cordic_done;
+  logic signed [CordicW-1:0] cordic_x, cordic_y, cordic_x_out, cordic_y_out;
+  logic [15:0] cordic_angle, cordic_angle_out;
+
+  iw_chest_cordic_iter #(
+      .Width(CordicW)
+  ) u_cordic (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (cordic_start),
+      .vector_i(cordic_vector),
+      .x_i     (cordic_x),
+      .y_i     (cordic_y),
+      .angle_i (cordic_angle),
+      .busy_o  (cordic_busy),
+      .done_o  (cordic_done),
+      .x_o     (cordic_x_out),
+      .y_o     (cordic_y_out),
+      .angle_o (cordic_angle_out)
+  );
+
+  sym_info_t done_info_q;
+  ref_sum_t ref_pending_q;
+  logic rotate_upper_q;
+  phase_t angle_upper_q, angle_lower_q, angle_sum_q;
+  logic signed [CordicW-1:0] magnitude_q;
+  logic signed [AccW:0] sum_total_re, sum_total_im;
+
+  assign sum_total_re = (AccW + 1)'(upper_re_q) + (AccW + 1)'(lower_re_q);
+  assign sum_total_im = (AccW + 1)'(upper_im_q) + (AccW + 1)'(lower_im_q);
+  assign fifo_pop = (state_q == StIdle) && (fifo_count_q != '0);
+
+  always_comb begin
+    state_d = state_q;
+    cordic_start = 1'b0;
+    cordic_vector = 1'b0;
+    cordic_x = '0;
+    cordic_y = '0;
+    cordic_angle = '0;
+    case (state_q)
+      StIdle: begin
+        if (fifo_count_q != '0) begin
+          cordic_start = 1'b1;
+          cordic_x = CordicW'(fifo_q[0].re);
+          cordic_y = CordicW'(fifo_q[0].im);
+          cordic_angle = fifo_q[0].angle;
+          state_d = StRotate;
+        end else if (done_pending_q && !cp1_valid_q && !cp2_valid_q) begin
+          if (pair_q && (done_info_q.kind == SymD)) begin
+            cordic_start = 1'b1;
+            cordic_vector = 1'b1;
+            cordic_x = CordicW'(upper_re_q >>> 2);
+            cordic_y = CordicW'(upper_im_q >>> 2);
+            state_d = StVectorUpper;
+          end else begin
+            state_d = StFinish;
+          end
+        end else if (ref_pending_q.valid && !sym_active_q && !done_pending_q) begin
+          cordic_start = 1'b1;
+          cordic_vector = 1'b1;
+          cordic_x = ref_pending_q.re;
+          cordic_y = ref_pending_q.im;
+          state_d = StVectorRef;
+        end
+      end
+      StRotate: begin
+        if (cordic_done) begin
+          state_d = StIdle;
+        end
+      end
+      StVectorUpper: begin
+        if (cordic_done) begin
+          cordic_start = 1'b1;
+          cordic_vector = 1'b1;
+          cordic_x = CordicW'(lower_re_q >>> 2);
+          cordic_y = CordicW'(lower_im_q >>> 2);
+          state_d = StVectorLower;
+        end
+      end
+      StVectorLower: begin
+        if (cordic_done) begin
+          cordic_start = 1'b1;
+          cordic_vector = 1'b1;
+          cordic_x = CordicW'(sum_total_re >>> 2);
+          cordic_y = CordicW'(sum_total_im >>> 2);
+          state_d = StVectorSum;
+        end
+      end
+      StVectorSum: begin
+        if (cordic_done) begin
+          state_d = StFinish;
+        end
+      end
+      StFinish:  state_d = StFinish2;
+      StFinish2: state_d = StFinish3;
+      StFinish3: state_d = StIdle;
+      StVectorRef: begin
+        if (cordic_done) begin
+          state_d = StRefOut;
+        end
+      end
+      StRefOut:  state_d = StIdle;
+      default:   state_d = StIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // rotated products into the band sums
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upper_re_q <= '0;
+      upper_im_q <= '0;
+      lower_re_q <= '0;
+      lower_im_q <= '0;
+      rotate_upper_q <= 1'b0;
+    end else begin
+      if (fifo_pop) begin
+        rotate_upper_q <= fifo_q[0].upper;
+      end
+      if (start_live) begin
+        upper_re_q <= '0;
+        upper_im_q <= '0;
+        lower_re_q <= '0;
+        lower_im_q <= '0;
+      end else if (state_q == StRotate && cordic_done) begin
+        if (rotate_upper_q) begin
+          upper_re_q <= upper_re_q + cordic_x_out;
+          upper_im_q <= upper_im_q + cordic_y_out;
+        end else begin
+          lower_re_q <= lower_re_q + cordic_x_out;
+          lower_im_q <= lower_im_q + cordic_y_out;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cordic_done) begin
+      case (state_q)
+        StVectorUpper: angle_upper_q <= cordic_angle_out;
+        StVectorLower: angle_lower_q <= cordic_angle_out;
+        StVectorSum: begin
+          angle_sum_q <= cordic_angle_out;
+          magnitude_q <= cordic_x_out;
+        end
+        StVectorRef: angle_sum_q <= cordic_angle_out;
+        default: ;
+      endcase
+    end
+  end
+
+  // done events wait for the measurement of their symbol
+  logic done_live;
+  assign done_live = done_i.valid && (done_i.info.epoch == epoch_i[done_i.info.carrier]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_pending_q <= 1'b0;
+      done_info_q <= '0;
+      ref_pending_q <= '0;
+    end else begin
+      if (done_live) begin
+        done_pending_q <= 1'b1;
+        done_info_q <= done_i.info;
+      end else if (state_q == StFinish3) begin
+        done_pending_q <= 1'b0;
+      end
+      if (done_pending_q && restart_i[done_info_q.carrier] && (state_q == StIdle)) begin
+        done_pending_q <= 1'b0;
+      end
+      if (ref_sum_i.valid) begin
+        ref_pending_q <= ref_sum_i;
+      end else if (state_q == StRefOut) begin
+        ref_pending_q.valid <= 1'b0;
+      end
+    end
+  end
+
+  // finish: loop increment, delay, cumulative phase, noise
+  prev_t done_prev;
+  logic measured;
+  logic signed [11:0] distance;
+  logic signed [16:0] shift_distance_q;
+  logic signed [28:0] slope_product_q;
+  logic [EnergyW+16:0] two_magnitude_q;
+  logic signed [EnergyW+2:0] pair_noise;
+  logic [NoiseW+1:0] pair_noise_q;
+  phase_t phase_now;
+  phase_t slope;
+
+  assign done_prev = prev_q[done_info_q.carrier];
+  assign measured = pair_q && (done_info_q.kind == SymD);
+  assign distance = 12'sd1152 + 12'(done_info_q.win_offset >>> WinOffFracW) -
+                    12'(done_prev.win_offset >>> WinOffFracW);
+  assign slope = angle_upper_q - angle_lower_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StFinish) begin
+      shift_distance_q <= 17'(done_info_q.bin_shift) * 17'(distance);
+      slope_product_q  <= 29'(signed'(slope)) * 29'(SlopeGain);
+      two_magnitude_q  <= (EnergyW + 17)'(magnitude_q) * (EnergyW + 17)'(TwoMagGain);
+    end
+    if (state_q == StFinish2) begin
+      pair_noise_q <= (pair_noise < 0) ? '0 : (NoiseW + 2)'(pair_noise >>> 5);
+    end
+  end
+
+  assign pair_noise = (EnergyW + 3)'(energy_q) + (EnergyW + 3)'(done_prev.energy) -
+                      (EnergyW + 3)'(two_magnitude_q >> 8);
+
+  always_comb begin
+    if (measured) begin
+      phase_now = done_prev.phase + angle_sum_q;
+    end else if (done_info_q.kind == SymD && done_info_q.data_index != '0 && done_prev.valid &&
+                 done_prev.frame == done_info_q.frame) begin
+      phase_now = done_prev.phase;
+    end else begin
+      phase_now = '0;
+    end
+  end
+
+  logic finish;
+  logic noise_update;
+  logic signed [NoiseW+2:0] noise_step;
+  logic signed [NoiseW+2:0] noise_delta;
+  logic signed [NoiseW+2:0] noise_next;
+  assign finish = (state_q == StFinish3) && (done_info_q.epoch == epoch_i[done_info_q.carrier]) &&
+                  !restart_i[done_info_q.carrier];
+  assign noise_update = finish && measured && !(done_info_q.data_index == '0);
+  assign noise_step = (NoiseW + 3)'(pair_noise_q) - (NoiseW + 3)'(noise_q[done_info_q.carrier]) +
+                      (NoiseW + 3)'(8);
+  assign noise_delta = noise_step >>> 4;
+  assign noise_next = signed'({1'b0, noise_q[done_info_q.carrier]}) + noise_delta;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumCarriers; c++) begin
+        prev_q[c]  <= '0;
+        noise_q[c] <= '0;
+      end
+      ref_ok_q <= '0;
+      noise_fresh_q <= '1;
+    end else begin
+      if (start_live && start_info.kind == SymR) begin
+        ref_ok_q[start_info.carrier] <= 1'b0;
+      end
+      if (copy_finish) begin
+        ref_ok_q[copy_carrier_q] <= 1'b1;
+      end
+      if (finish && done_info_q.kind != SymS) begin
+        prev_q[done_info_q.carrier].valid <= 1'b1;
+        prev_q[done_info_q.carrier].is_ref <= done_info_q.kind == SymR;
+        prev_q[done_info_q.carrier].frame <= done_info_q.frame;
+        prev_q[done_info_q.carrier].data_index <= done_info_q.data_index;
+        prev_q[done_info_q.carrier].win_offset <= done_info_q.win_offset;
+        prev_q[done_info_q.carrier].phase <= phase_now;
+        prev_q[done_info_q.carrier].energy <= energy_q;
+      end
+      if (noise_update) begin
+        noise_fresh_q[done_info_q.carrier] <= 1'b0;
+        if (noise_fresh_q[done_info_q.carrier]) begin
+          noise_q[done_info_q.carrier] <= pair_noise_q;
+        end else begin
+          noise_q[done_info_q.carrier] <= (NoiseW + 2)'(noise_next);
+        end
+      end
+      for (int c = 0; c < NumCarriers; c++) begin
+        if (restart_i[c]) begin
+          prev_q[c].valid <= 1'b0;
+          ref_ok_q[c] <= 1'b0;
+          noise_q[c] <= '0;
+          noise_fresh_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumCarriers; c++) begin
+      noise_var_o[c] = (noise_q[c] > (NoiseW + 2)'({NoiseW{1'b1}})) ? '1 : NoiseW'(noise_q[c]);
+    end
+  end
+
+  // outputs
+  logic signed [34:0] ref_delay_product;
+  logic signed [18:0] ref_delay;
+  assign ref_delay_product = 35'(signed'(angle_sum_q)) * 35'(RefDelayGain);
+  assign ref_delay = 19'((ref_delay_product + 35'sd32768) >>> 16);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_o <= '0;
+      meas_o <= '0;
+    end else begin
+      done_o.valid <= finish;
+      done_o.info <= done_info_q;
+      done_o.phase <= phase_now;
+      meas_o <= '0;
+      if (finish && measured) begin
+        meas_o.valid <= 1'b1;
+        meas_o.carrier <= done_info_q.carrier;
+        meas_o.epoch <= done_info_q.epoch;
+        meas_o.from_ref <= 1'b0;
+        meas_o.phase_inc <= angle_sum_q - phase_t'(shift_distance_q <<< 6);
+        meas_o.delay <= WinOffW'((slope_product_q + 29'sd32768) >>> 16);
+      end else if ((state_q == StRefOut) && (ref_pending_q.epoch == epoch_i[ref_pending_q.carrier])) begin
+        meas_o.valid <= 1'b1;
+        meas_o.carrier <= ref_pending_q.carrier;
+        meas_o.epoch <= ref_pending_q.epoch;
+        meas_o.from_ref <= 1'b1;
+        meas_o.phase_inc <= '0;
+        if (ref_delay > 19'sd32767) begin
+          meas_o.delay <= 16'sh7fff;
+        end else if (ref_delay < -19'sd32768) begin
+          meas_o.delay <= 16'sh8000;
+        end else begin
+          meas_o.delay <= WinOffW'(ref_delay);
+        end
+      end
+    end
+  end
+
+  `IW_ASSERT(cordic_start_idle_a, !cordic_start || !cordic_busy)
+  `IW_ASSERT(noise_not_negative_a,
+             !noise_update || noise_fresh_q[done_info_q.carrier] || !noise_next[NoiseW+2])
+  `IW_ASSERT(rotation_fifo_no_overflow_a,
+             !(fifo_push && !fifo_pop && (fifo_count_q == 3'(FifoDepth))))
+  `IW_ASSERT(done_not_lost_a, !(done_live && done_pending_q && (state_q != StFinish3)))
+  `IW_ASSERT(ref_sum_not_lost_a, !(ref_sum_i.valid && ref_pending_q.valid && (state_q != StRefOut)))
+  `IW_ASSERT(rsearch_not_lost_a, !(rsearch_i.valid && rsearch_q.valid && !rsearch_take))
+  `IW_ASSERT(capture_not_during_copy_a, !(capture_i.valid && copy_active_q))
+  `IW_ASSERT(prev_port_one_writer_a, !(cp1_valid_q && cur_live_q && copy_read_q))
+  `IW_ASSERT_KNOWN(meas_valid_known_a, meas_o.valid)
+
+endmodule
