@@ -69,10 +69,12 @@ start of the useful part of the received symbol, in samples. A window placed
 16 samples early in the prefix has tau = -16, and a window that starts one
 sample later turns bin k by k/1,024 of a turn.
 
-tag.win_offset is the framer's estimate of tau + 16 for the symbol, in samples
-with 8 fraction bits, modulo 256 samples. A slip that moves the window one
-sample later adds one to it, and between slips it follows the timing loop's
-estimate of the sampling drift. Only differences between two symbols of one
+tag.win_offset follows the changes of tau that the framer knows of, in
+samples with 8 fraction bits, modulo 256 samples. A slip that moves the
+window one sample later adds one to it, and between slips it follows the
+timing loop's estimate of the sampling drift. A correction of the timing
+estimate from R does not enter it, because such a correction changes the
+estimate and not the window. Only differences between two symbols of one
 carrier are used.
 
 Bins

@@ -1,0 +1,490 @@
+Synchronization (iw_sync)
+=========================
+
+iw_sync finds the synchronization symbol S of each carrier in the multiplexed
+stream, removes the fractional frequency offset, cuts the stream into tagged
+FFT windows, resolves the integer frequency offset on the reference symbol R
+and closes the frequency and timing loops. All four carriers share one
+datapath, and every carrier has its own state, selected by the slot of the
+sample or by the carrier in a tag.
+
+Sample indices n and j below count the valid samples of one carrier on
+sample_i, starting at 0 with the first valid sample after the carrier's
+restart. Arithmetic shifts (>>>) round toward minus infinity unless a
+rounding is stated.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - clk_i, rst_ni
+     - in
+     - logic
+     - clock and active-low asynchronous reset
+   * - sample_i
+     - in
+     - mux_sample_t
+     - multiplexed stream from iw_ddc, carrier c in slot c
+   * - cfg_i
+     - in
+     - carrier_cfg_t [4]
+     - applied configuration
+   * - plan_i
+     - in
+     - fe_plan_t [4]
+     - stage plans, only ok is used
+   * - restart_i, epoch_i
+     - in
+     - logic [4], epoch_t [4]
+     - restart pulses and current epochs
+   * - bin_i
+     - in
+     - bin_t
+     - tap of the FFT output
+   * - meas_i
+     - in
+     - track_meas_t
+     - loop measurements from iw_chest
+   * - sym_o
+     - out
+     - sym_sample_t
+     - framed, derotated and tagged windows
+   * - bin_shift_o
+     - out
+     - bin_shift_t [4]
+     - bin shift q per carrier
+   * - rsearch_o
+     - out
+     - rsearch_t
+     - integer offset result, one pulse per R
+   * - status_o
+     - out
+     - sync_status_t [4]
+     - carrier status
+   * - frame_detected_o, rsearch_fail_o, lock_loss_o, slip_o, data_start_o,
+       restart_req_o
+     - out
+     - logic [4] each
+     - event pulses, one clock each
+
+Delay lines
+-----------
+
+Each carrier has a 1,024 x 32 one-port RAM that holds its last 1,024 samples
+at full width. When sample n arrives, the RAM is read at the addresses of
+samples n - 1,024 and n - 512 and then written with sample n, in the three
+clocks after the sample's slot. The sample n - 1,024 feeds the framer, so the
+framed stream runs exactly 1,024 samples behind the correlator. This delay
+gives the detector time to finish before R arrives at the framer.
+
+Correlator
+----------
+
+The correlator works on samples rounded to 12 bits,
+r[n] = sat12((x[n] + 8) >>> 4) per component, where x is the 16-bit sample.
+Samples from before the carrier's restart count as zero. For every valid
+sample n it updates two exact running sums:
+
+.. math::
+
+   P[n] = \sum_{m=n-511}^{n} r[m]\, r^*[m-512], \qquad
+   E[n] = \sum_{m=n-1023}^{n} |r[m]|^2
+
+P is 35 bits signed per component and E is 34 bits unsigned. For S the phase
+of P is pi times the carrier frequency offset in subcarrier spacings, and
+|P| reaches E/2 on the plateau.
+
+Metric and threshold
+~~~~~~~~~~~~~~~~~~~~
+
+The detector compares the normalized correlation magnitude |P| / (E/2) with
+the threshold t = det_threshold / 65,536. The comparison is made without a
+divider on normalized values:
+
+#. k = bitlen(E) - 16, where bitlen is the position of the leading one plus
+   one.
+#. E' = E >> k, P' = P >>> k per component.
+#. T = (E' x det_threshold) >> 16.
+#. Sample n is eligible when n >= 1,023, E >= 65,536 and
+   4 (P'_re^2 + P'_im^2) >= T^2.
+
+A value of 0x6000 (t = 0.375) is recommended. Noise alone gives |P| / (E/2)
+near 0.044, and S at 3 dB SNR gives about 0.6 on the plateau.
+
+Plateau rule
+~~~~~~~~~~~~
+
+S has a 129-sample plateau followed and preceded by 512-sample slopes, so a
+run of eligible samples is formed and its center is taken. Each carrier keeps
+one run:
+
+- An eligible sample while no run is open opens a run with first = last = n.
+- An eligible sample in an open run sets last = n.
+- A run closes at the 64th consecutive sample that is not eligible. It is a
+  detection if last - first >= 63. Its center is
+  mid = first + ((last - first) >> 1).
+- A run is abandoned without a detection when n - first reaches 1,535. A
+  constant tone would otherwise hold a run open forever.
+
+The run also sums the normalized P' of its eligible samples (28 bits signed
+per component) for the fractional offset.
+
+Hold-off
+~~~~~~~~
+
+No sample is eligible before n = 1,023, so the sums are complete before the
+first decision after a restart. While iw_ddc holds valid low after a restart,
+n does not advance.
+
+Timing point
+~~~~~~~~~~~~
+
+The plateau center lies 959 samples after the first useful sample of S. The
+detector places the framer 24 samples earlier than that estimate, because the
+center estimate is biased late by about 8 samples at high SNR and 16 samples
+at 3 dB. The framer therefore takes sample mid + 41 as the first sample of the
+R period, and R's window starts 40 samples before R's useful part. The timing
+loop then moves the window to its nominal place 16 samples before the useful
+part.
+
+Fractional offset
+~~~~~~~~~~~~~~~~~
+
+The angle theta of the run's sum of P' is taken by a 16-iteration vectoring
+CORDIC shared by the four carriers. theta is in units of 2^-16 turn, and the
+fractional offset is theta / 32,768 subcarrier spacings, unambiguous from -1
+to +1. It appears as status frac_offset. The derotator word is
+W_frac = theta x 128 (2^-32 cycle per sample).
+
+Framer
+------
+
+After a detection the framer counts the carrier's samples in periods of 1,152
+(1,151 or 1,153 on a slip). Position p = 0 is the first sample of the cyclic
+prefix. A window is the samples p = 112 to 1,135, 16 samples before the end of
+the prefix, and every sample of a window leaves on sym_o. The other 128
+samples of a period are dropped.
+
+The frame is S, R and then n_data data symbols, where n_data is cfg_i.n_data.
+The first period after a detection is R of frame 0, because the detected S
+has already passed the framer. Frames follow without gaps, and the frame
+counter wraps at 256.
+
+.. list-table:: Tag of a framed sample
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - carrier
+     - c
+   * - epoch
+     - epoch_i[c]
+   * - kind
+     - SymS, SymR or SymD
+   * - frame
+     - frame counter, 0 for the first frame after a detection
+   * - data_index
+     - m for data symbol D_m, 0 for S and R
+   * - win_offset
+     - (cumulative slips << 8) + ((tau - K) >>> 16) at p = 112, modulo 2^16
+   * - bin_shift
+     - 0, set by iw_fft
+   * - first, last
+     - set at p = 112 and p = 1,135
+
+The window of every symbol is delivered while the carrier is in acquire or
+track. data_start_o[c] is asserted with the first sample of each data symbol
+on sym_o. A framed sample leaves on sym_o in the slot of its carrier, exactly
+4,132 clocks after it arrived on sample_i, so sample j leaves 36 clocks after
+sample j + 1,024 of the same carrier arrived.
+
+Derotator
+---------
+
+Every sample that the framer counts is rotated by the carrier's phase
+accumulator, a 32-bit register phi in units of 2^-32 turn:
+
+.. math::
+
+   \phi_j = \phi_{j-1} + W, \qquad y[j] = x[j]\, e^{-j 2 \pi \phi_j / 2^{32}}
+
+phi is cleared at a detection. The word W = W_frac + freq_loop is loaded at
+p = 0 of every period and held until the next, so a new word never takes
+effect inside a window. At a detection W_frac is loaded in time for p = 0 of
+R, so all of R is derotated by the new word.
+
+The rotation is a CORDIC with a quarter-turn pre-rotation by the two top bits
+of the angle, followed by 16 micro-rotations (i = 0 to 15) on 21-bit values
+with three fraction bits. The angle is the top 20 bits of -phi_j. The CORDIC
+gain of 1.64676 is removed by a multiplication with 19,898 / 2^15, and the
+result is rounded to 16 bits with saturation. The error against the exact
+rotation is below 2 LSB per component.
+
+States
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Entered
+     - Action
+   * - off
+     - restart with cfg enable low or plan not ok
+     - nothing is produced
+   * - search
+     - restart with cfg enable and plan ok
+     - a detection pulses frame_detected and enters acquire
+   * - acquire
+     - detection
+     - R and the data symbols are framed, R's integer offset is awaited
+   * - track
+     - R passes in acquire
+     - S and R of every frame are checked, loops run
+
+A restart of carrier c (restart_i[c], with cfg_i and epoch_i already new)
+clears every state of the carrier, the bin shift and the status. A restart
+request (restart_req_o) stops the framer at once and leaves the carrier in
+search, where it ignores detections until restart_i arrives.
+
+Checks in track
+~~~~~~~~~~~~~~~
+
+S check. While the framer is in the S period of frame 1 or later, a run that
+closes as a detection at sample n with age a = n - mid passes the check when
+abs(p - 63 - a) <= 96, where p is the framer position of sample n - 1,024.
+The check fails when no run passed by p = 1,135. A pass pulses
+frame_detected.
+
+R check. R passes when candidate 0 wins the integer offset search with the
+margin. R fails when it loses, and also when no result for R has arrived by
+p = 0 of the next S.
+
+A pass sets the carrier's failure count to zero, and every failure adds one.
+A failure in track pulses rsearch_fail only for R. When the count reaches
+fail_limit (0 acts as 1), lock_loss and restart_req are pulsed. A failure does
+not change the framing or the bin shift.
+
+In acquire, a failed R search or a missing result at p = 0 of the next S
+pulses rsearch_fail and restart_req.
+
+Integer offset search
+---------------------
+
+The search runs on every R bin stream of a carrier in acquire or track with
+the current epoch. The bins arrive as Y(v'), v' = -4 to 772. For each
+candidate s in -4, -2, 0, 2, 4 the search forms segment sums over five
+subcarriers and adds their squared magnitudes:
+
+.. math::
+
+   C_s(g) = \sum_{v = 5g}^{\min(5g+4,\,768)} Y(v + s)\, Z'^*(v), \qquad
+   T_s = \sum_{g=0}^{153} |C_s(g)|^2
+
+Z'(v) = round(2047 Z(v) e^{-j 2 pi 40 (v - 384) / 1024}), 12 bits per
+component, with Z'(384) = 0. The ramp matches the 40-sample lead of R's window
+at acquisition. In the RTL each product is summed at full precision,
+C_s is taken >>> 12 to 18 bits, and T_s is accumulated in 44 bits. The
+segments of the five candidates end in different clocks, so one squarer
+serves all of them.
+
+The winner is the candidate with the largest T (the lower s on a tie), and
+the check passes when T_best >= 2 T_second. The result leaves on rsearch_o at
+most 24 clocks after R's last bin, with the carrier, epoch and frame of R.
+
+.. list-table:: Result
+   :header-rows: 1
+
+   * - State
+     - pass
+     - shift
+     - Effect
+   * - acquire
+     - margin met
+     - winner
+     - q += shift, enter track
+   * - acquire
+     - margin missed
+     - 0
+     - rsearch_fail, restart_req
+   * - track
+     - candidate 0 won with the margin
+     - 0
+     - failure count cleared
+   * - track
+     - otherwise
+     - 0
+     - rsearch_fail, failure count raised
+
+bin_shift_o changes in the clock of the rsearch_o pulse.
+
+Margin
+~~~~~~
+
+dv/sync/rsearch_margin.py models the search in floating point at 3 dB SNR,
+with the fractional estimate error and window placements from -24 to 72
+samples before the useful part. Over 300 trials per case none picked a wrong
+shift.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset (spacings)
+     - Flat, min margin
+     - Two-ray, min margin
+   * - -4
+     - 4.69 dB
+     - 5.37 dB
+   * - -3
+     - 4.88 dB
+     - 5.35 dB
+   * - 0
+     - 4.83 dB
+     - 5.17 dB
+   * - +3
+     - 4.89 dB
+     - 5.49 dB
+   * - +4
+     - 4.85 dB
+     - 5.37 dB
+   * - uniform -4 to +4
+     - 4.82 dB
+     - 5.28 dB
+
+Tracking loops
+--------------
+
+The loops take meas_i pulses of carriers in track whose epoch is current.
+A shift value of 15 disables its path. Every sum wraps at its width.
+
+Frequency loop
+~~~~~~~~~~~~~~
+
+For a measurement with from_ref low, e = phase_inc (2^-16 turn per symbol) is
+scaled to the word as u = e << 6, a gain of 1.125 against the exact
+2^16 / 1,152:
+
+.. math::
+
+   I \leftarrow I + (u \ggg k_i), \qquad F = I + (u \ggg k_p)
+
+with k_i = freq_ki_shift and k_p = freq_kp_shift. F is freq_loop (32 bits).
+Because a measurement arrives two to four symbols after its symbol, k_i of 3
+or more is needed for stability. A value of k_i = 4 with the proportional
+path off is recommended.
+
+Timing loop
+~~~~~~~~~~~
+
+The loop keeps tau, the delay of the signal behind the current window, and
+rho, the drift in samples per symbol, both in 32 bits with 24 fraction bits.
+
+- At p = 0 of every period, tau += rho. Then, if tau >= 0.5, the period is
+  1,153 samples (the window moves one sample later) and tau -= 1. If
+  tau < -0.5, the period is 1,151 samples and tau += 1. Either case pulses
+  slip_o and adds plus or minus one to the cumulative slips.
+- At p = 112 of R, tau is saved as tau_R.
+- A measurement with from_ref low and delay d (8 fraction bits) gives
+  err = -(d << 16), then rho += err >>> time_ki_shift and
+  tau += err >>> time_kp_shift. iw_chest has already removed the window
+  offset difference of the two symbols, so d is the error of the prediction.
+- A measurement with from_ref high gives
+  corr = ((-d - 4,096) << 16) - tau_R, then tau += corr and K += corr.
+
+iw_chest reports delays as phase slopes, so a later signal reads negative and
+a window 16 samples early reads -16.0 (-4,096). K is the sum of the
+corrections from R. It is left out of win_offset, because such a correction
+changes the estimate and not the window, which moves only through the slips
+that follow.
+
+A period start and a measurement in the same clock are applied in that order.
+A slip moves the window and tau by the same sample, and iw_chest removes the
+slip from later measurements, so neither loop sees a step. Recommended shifts
+are 2 for time_kp_shift and 6 for time_ki_shift.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Content
+   * - state
+     - off, search, acquire or track
+   * - frac_offset
+     - theta of the last detection, 2^-15 spacing
+   * - int_offset
+     - bin shift q
+   * - freq_loop
+     - F, 2^-32 cycle per sample
+   * - time_loop
+     - rho >>> 8, samples per symbol with 16 fraction bits, saturated
+
+Events
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Pulsed when
+   * - frame_detected
+     - a detection in search, or a passed S check in track
+   * - rsearch_fail
+     - R failed or its result is missing, in acquire or track
+   * - lock_loss
+     - the failure count reached fail_limit in track
+   * - slip
+     - a period of 1,151 or 1,153 samples starts
+   * - data_start
+     - the first sample of a data symbol is on sym_o
+   * - restart_req
+     - together with lock_loss, or on an R failure in acquire
+
+Verification
+------------
+
+The unit testbench (dv/sync/tb_sync.sv) feeds the multiplexed stream from
+dv/sync/gen_sync_stim.py, written from the waveform chapter, with white noise
+at the stated SNR over the whole 19.2 MHz band (SNR defined within the 768
+active subcarriers). It captures the framed windows, transforms R in
+floating point with the 2^-5 scaling of the FFT and returns the bins on
+bin_i. A carrier counts as detected when frame_detected is seen, R's window
+starts within 64 samples of its nominal place 40 samples before the useful
+part, the integer offset check passes and the total offset
+(shift + frac_offset / 32,768) is within 0.06 spacings of the true one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Test
+     - Result
+   * - detection, fractional and integer offset at 0, +-3, +-4, 0.3, -1.7,
+       2.5 spacings, flat and two-ray, framed symbol sequence, S check in
+       track, derotation within 1.31 LSB in magnitude
+     - ``make sync_unit``
+     - 8 of 8 carriers
+   * - 8 slips after an 8-sample R correction, on S and on R, without a
+       step of win_offset or of the loop status
+     - ``make sync_unit``
+     - passed
+   * - at least 99 % detection at 3 dB SNR over 400 seeded trials, half of
+       them on the two-ray channel, misses listed
+     - ``make sync_detect``
+     - 99.00 % (396 of 400); the four misses are two-ray trials whose
+       window was 67 to 81 samples late
+   * - integer offset margin in floating point
+     - ``make sync_rsearch_margin``
+     - 4.69 dB minimum
+
+The frequency loop and the timing loop with data measurements have not been
+run in closed loop at the unit level. They are exercised only by the top-level
+tests.

@@ -1,0 +1,152 @@
+"""Multiplexed-stream stimulus for the iw_sync testbench, from the waveform chapter.
+
+Every trial gives each of the four carriers its own signal: random data
+symbols, then S, R and data symbols, with a frequency offset, white noise and
+an optional two-ray channel. The testbench restarts all carriers at the start
+of a trial.
+
+Output folder:
+  samples.hex  one line per clock, re and im of the slot's sample (4 hex digits each);
+               every trial starts with 64 idle clocks
+  trials.txt   one line per trial and carrier:
+               trial carrier first_clock samples s_start cfo frac q n_data seed
+"""
+import argparse
+import os
+
+import numpy as np
+
+N = 1024
+CP = 128
+SYM = N + CP
+V = np.arange(769)
+DC = 384
+AMPLITUDE = 8 * 250.0
+
+
+def prbs(length):
+    w = np.ones(length + 11, dtype=np.int64)
+    for i in range(11, length + 11):
+        w[i] = w[i - 9] ^ w[i - 11]
+    return w[11:]
+
+
+P = prbs(800)
+
+
+def modulate(values):
+    bins = np.zeros(N, complex)
+    bins[(V - DC) % N] = values
+    useful = np.fft.ifft(bins) * N / np.sqrt(768)
+    return np.concatenate([useful[-CP:], useful])
+
+
+def sync_symbol():
+    x = np.zeros(769, complex)
+    even = (V % 2 == 0) & (V != DC)
+    x[even] = (1 - 2 * P[V[even]]) + 1j * (1 - 2 * P[V[even] + 1])
+    return modulate(x)
+
+
+def ref_symbol():
+    z = np.exp(-1j * np.pi * 77 * V * (V + 1.0) / 769)
+    z[DC] = 0
+    return modulate(z)
+
+
+def data_symbol(rng):
+    x = (rng.choice([-1.0, 1.0], 769) + 1j * rng.choice([-1.0, 1.0], 769)) / np.sqrt(2)
+    x[DC] = 0
+    return modulate(x)
+
+
+def carrier_signal(seed, samples, cfo, snr_db, frames, n_data, two_ray):
+    rng = np.random.default_rng(seed)
+    pre = int(rng.integers(1100, 2253))
+    parts = [data_symbol(rng) for _ in range(3)]
+    head = np.concatenate(parts)[-pre:]
+    body = [head]
+    while sum(len(b) for b in body) < samples:
+        for _ in range(frames):
+            body += [sync_symbol(), ref_symbol()] + [data_symbol(rng) for _ in range(n_data)]
+        frames = 1
+    x = np.concatenate(body)[:samples]
+    if two_ray:
+        h = np.zeros(25, complex)
+        h[0], h[24] = 1.0, 0.35 - 0.35j
+        x = np.convolve(x, h / np.linalg.norm(h))[:samples]
+    n = np.arange(samples)
+    x = x * np.exp(2j * np.pi * cfo * n / N + 2j * np.pi * rng.uniform())
+    if snr_db is not None:
+        sigma2 = N / 768 / 10 ** (snr_db / 10)
+        x = x + np.sqrt(sigma2 / 2) * (rng.standard_normal(samples) +
+                                       1j * rng.standard_normal(samples))
+    return x * AMPLITUDE, pre
+
+
+def quantize(x):
+    re = np.clip(np.round(x.real), -32768, 32767).astype(np.int64)
+    im = np.clip(np.round(x.imag), -32768, 32767).astype(np.int64)
+    return re, im
+
+
+def split(cfo):
+    frac = (cfo + 1.0) % 2.0 - 1.0
+    return frac, int(round(cfo - frac))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--mode", choices=["directed", "campaign"], required=True)
+    parser.add_argument("--trials", type=int, default=400)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+
+    plan = []
+    if args.mode == "directed":
+        samples = 16 * SYM
+        rounds = [
+            [(0.0, None, False), (3.0, 30.0, False), (-3.0, 30.0, False), (4.0, None, False)],
+            [(-4.0, 30.0, False), (0.3, 30.0, True), (-1.7, None, False), (2.5, 20.0, True)],
+        ]
+        for index, cfos in enumerate(rounds):
+            plan.append([(args.seed * 1000 + index * 4 + c, cfo, snr, 2, 4, ray)
+                         for c, (cfo, snr, ray) in enumerate(cfos)])
+    else:
+        samples = 7600
+        rng = np.random.default_rng(args.seed)
+        for index in range(args.trials // 4):
+            row = []
+            for c in range(4):
+                trial = index * 4 + c
+                cfo = float(rng.uniform(-4.0, 4.0))
+                if trial % 40 == 0:
+                    cfo = 4.0
+                elif trial % 40 == 1:
+                    cfo = -4.0
+                row.append((args.seed * 100000 + trial, cfo, 3.0, 1, 4, trial % 2 == 1))
+            plan.append(row)
+
+    clocks_per_trial = 4 * samples + 64
+    with open(os.path.join(args.out, "samples.hex"), "w", encoding="utf-8") as hexfile, \
+            open(os.path.join(args.out, "trials.txt"), "w", encoding="utf-8") as table:
+        for index, row in enumerate(plan):
+            streams = []
+            for c, (seed, cfo, snr, frames, n_data, ray) in enumerate(row):
+                x, pre = carrier_signal(seed, samples, cfo, snr, frames, n_data, ray)
+                streams.append(quantize(x))
+                frac, q = split(cfo)
+                table.write(f"{index} {c} {index * clocks_per_trial} {samples} {pre} "
+                            f"{cfo:.6f} {frac:.6f} {q} {n_data} {seed}\n")
+            lines = ["00000000"] * 64
+            for n in range(samples):
+                for c in range(4):
+                    re, im = streams[c][0][n], streams[c][1][n]
+                    lines.append(f"{re & 0xffff:04x}{im & 0xffff:04x}")
+            hexfile.write("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,492 @@
+module tb_sync;
+  import iw_pkg::*;
+
+  localparam int unsigned MaxTrials = 128;
+  localparam int unsigned Idle = 64;
+  localparam int unsigned LatencyClocks = 36;
+  localparam int unsigned DetectLead = 40;
+  localparam real TimingTol = 64.0;
+  localparam real OffsetTol = 0.06;
+  localparam real Pi = 3.14159265358979;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  mux_sample_t sample_i;
+  carrier_cfg_t [NumCarriers-1:0] cfg_i;
+  fe_plan_t [NumCarriers-1:0] plan_i;
+  logic [NumCarriers-1:0] restart_i;
+  epoch_t [NumCarriers-1:0] epoch_i;
+  bin_t bin_i;
+  track_meas_t meas_i;
+  sym_sample_t sym_o;
+  bin_shift_t [NumCarriers-1:0] bin_shift_o;
+  rsearch_t rsearch_o;
+  sync_status_t [NumCarriers-1:0] status_o;
+  logic [NumCarriers-1:0] frame_detected_o, rsearch_fail_o, lock_loss_o, slip_o;
+  logic [NumCarriers-1:0] data_start_o, restart_req_o;
+
+  iw_sync dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .sample_i        (sample_i),
+      .cfg_i           (cfg_i),
+      .plan_i          (plan_i),
+      .restart_i       (restart_i),
+      .epoch_i         (epoch_i),
+      .bin_i           (bin_i),
+      .meas_i          (meas_i),
+      .sym_o           (sym_o),
+      .bin_shift_o     (bin_shift_o),
+      .rsearch_o       (rsearch_o),
+      .status_o        (status_o),
+      .frame_detected_o(frame_detected_o),
+      .rsearch_fail_o  (rsearch_fail_o),
+      .lock_loss_o     (lock_loss_o),
+      .slip_o          (slip_o),
+      .data_start_o    (data_start_o),
+      .restart_req_o   (restart_req_o)
+  );
+
+  always #5 clk_i = ~clk_i;
+
+  // trial table
+  int trial_count;
+  int first_clock[MaxTrials][NumCarriers];
+  int samples[MaxTrials][NumCarriers];
+  int s_start[MaxTrials][NumCarriers];
+  real cfo[MaxTrials][NumCarriers];
+  int n_data[MaxTrials][NumCarriers];
+  longint seed[MaxTrials][NumCarriers];
+  string mode;
+  int errors = 0;
+
+  task automatic load_trials(string path);
+    int fd, index, carrier, clock, count, start, q, nd, got;
+    real offset, frac;
+    longint sd;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    trial_count = 0;
+    while (!$feof(
+        fd
+    )) begin
+      got = $fscanf(
+          fd,
+          "%d %d %d %d %d %f %f %d %d %d\n",
+          index,
+          carrier,
+          clock,
+          count,
+          start,
+          offset,
+          frac,
+          q,
+          nd,
+          sd
+      );
+      if (got != 10) begin
+        if (got > 0) $fatal(1, "unparsed line in %s", path);
+        break;
+      end
+      first_clock[index][carrier] = clock;
+      samples[index][carrier] = count;
+      s_start[index][carrier] = start;
+      cfo[index][carrier] = offset;
+      n_data[index][carrier] = nd;
+      seed[index][carrier] = sd;
+      if (index + 1 > trial_count) trial_count = index + 1;
+    end
+    $fclose(fd);
+  endtask
+
+  // fft for the bin tap
+  function automatic void fft(ref real re[FftN], ref real im[FftN]);
+    int j = 0;
+    for (int i = 1; i < FftN; i++) begin
+      int bit_ = FftN >> 1;
+      while (j & bit_) begin
+        j ^= bit_;
+        bit_ >>= 1;
+      end
+      j |= bit_;
+      if (i < j) begin
+        real t;
+        t = re[i];
+        re[i] = re[j];
+        re[j] = t;
+        t = im[i];
+        im[i] = im[j];
+        im[j] = t;
+      end
+    end
+    for (int len = 2; len <= FftN; len <<= 1) begin
+      real ang = -2.0 * Pi / len;
+      for (int i = 0; i < FftN; i += len) begin
+        for (int k = 0; k < len / 2; k++) begin
+          real wr = $cos(ang * k), wi = $sin(ang * k);
+          real ur = re[i+k], ui = im[i+k];
+          real vr = re[i+k+len/2] * wr - im[i+k+len/2] * wi;
+          real vi = re[i+k+len/2] * wi + im[i+k+len/2] * wr;
+          re[i+k] = ur + vr;
+          im[i+k] = ui + vi;
+          re[i+k+len/2] = ur - vr;
+          im[i+k+len/2] = ui - vi;
+        end
+      end
+    end
+  endfunction
+
+  function automatic logic signed [15:0] sat16(real x);
+    real r = (x >= 0.0) ? $floor(x + 0.5) : -$floor(-x + 0.5);
+    if (r > 32767.0) return 16'sd32767;
+    if (r < -32768.0) return -16'sd32768;
+    return 16'($rtoi(r));
+  endfunction
+
+  // bin streams waiting for the tap
+  typedef struct {
+    int carrier;
+    tag_t tag;
+    cplx_t values[NumBinsOut];
+  } stream_t;
+  stream_t pending[$];
+
+  // per-carrier capture
+  real cap_re[NumCarriers][FftN], cap_im[NumCarriers][FftN];
+  real in_re[NumCarriers][FftN], in_im[NumCarriers][FftN];
+  int cap_count[NumCarriers];
+  int cur_trial;
+  longint clock_count = 0;
+  int trial_clock;
+  int in_count[NumCarriers];
+  int arrive_n[4096];
+  int r_start[NumCarriers];
+  int detect_seen[NumCarriers];
+  int result_seen[NumCarriers];
+  int result_pass[NumCarriers];
+  int result_shift[NumCarriers];
+  int symbol_log[NumCarriers][$];
+  int data_starts[NumCarriers];
+  int s_checks[NumCarriers];
+  real slope_err[NumCarriers];
+  real mag_err[NumCarriers];
+  int frames_seen[NumCarriers];
+  int slips_seen[NumCarriers];
+  int slip_kinds[NumCarriers];
+  int win_jumps[NumCarriers];
+  int loop_jumps[NumCarriers];
+  int last_win[NumCarriers];
+  int ref_meas_due[NumCarriers];
+
+  // input sample ring to check the framed data
+  logic [31:0] ring[NumCarriers][8192];
+
+  int hex_fd;
+  int hits = 0, misses = 0;
+  real worst_timing = 0.0, worst_offset = 0.0;
+
+  function automatic void start_trial();
+    for (int c = 0; c < NumCarriers; c++) begin
+      in_count[c] = 0;
+      cap_count[c] = 0;
+      r_start[c] = -100000;
+      detect_seen[c] = 0;
+      result_seen[c] = 0;
+      result_pass[c] = 0;
+      result_shift[c] = 0;
+      symbol_log[c].delete();
+      data_starts[c] = 0;
+      s_checks[c] = 0;
+      slope_err[c] = 0.0;
+      mag_err[c] = 0.0;
+      frames_seen[c] = 0;
+      slips_seen[c] = 0;
+      slip_kinds[c] = 0;
+      win_jumps[c] = 0;
+      loop_jumps[c] = 0;
+      last_win[c] = -1;
+      ref_meas_due[c] = 0;
+    end
+  endfunction
+
+  function automatic void finish_trial(int t);
+    for (int c = 0; c < NumCarriers; c++) begin
+      real   useful = s_start[t][c] + SymLen + CpLen;
+      real   timing = r_start[c] - (useful - DetectLead);
+      real   frac = $itor(status_o[c].frac_offset) / 32768.0;
+      real   total = result_shift[c] + frac;
+      real   offset_err = total - cfo[t][c];
+      string cause = "";
+      if (detect_seen[c] == 0) cause = "no detection";
+      else if (r_start[c] < 0) cause = "no R window";
+      else if (timing > TimingTol || timing < -TimingTol) cause = $sformatf("timing %0.0f", timing);
+      else if (result_seen[c] == 0) cause = "no integer offset result";
+      else if (!result_pass[c]) cause = "integer offset check failed";
+      else if (offset_err > OffsetTol || offset_err < -OffsetTol)
+        cause = $sformatf("offset %0.3f for %0.3f", total, cfo[t][c]);
+      if (mode == "directed") begin
+        int expect_symbols = 2 + 2 * n_data[t][c];
+        if (cause == "" && symbol_log[c].size() < expect_symbols)
+          cause = $sformatf("%0d symbols framed", symbol_log[c].size());
+        if (cause == "" && data_starts[c] < 2 * n_data[t][c])
+          cause = $sformatf("%0d data starts", data_starts[c]);
+        if (cause == "" && s_checks[c] < 1) cause = "S of frame 1 not confirmed";
+        if (cause == "" && status_o[c].state != SyncTrack) cause = "not in track";
+        if (cause == "" && slips_seen[c] < 4)
+          cause = $sformatf("%0d slips after an 8-sample correction", slips_seen[c]);
+        if (cause == "" && slip_kinds[c] != 3) cause = "no slip on both S and R";
+        if (cause == "" && win_jumps[c] != 0)
+          cause = $sformatf("%0d window offset jumps", win_jumps[c]);
+        if (cause == "" && loop_jumps[c] != 0)
+          cause = $sformatf("%0d loop state jumps at slips", loop_jumps[c]);
+        if (cause == "" && mag_err[c] > 3.0)
+          cause = $sformatf("derotated magnitude error %0.2f", mag_err[c]);
+        if (cause == "" && slope_err[c] > 1.0e-4)
+          cause = $sformatf("derotation slope error %g", slope_err[c]);
+        $display(
+            "MEASURED sync_directed trial=%0d carrier=%0d cfo=%0.2f timing=%0.0f offset_err=%0.4f slope_err=%0.2e mag_err=%0.2f slips=%0d",
+            t, c, cfo[t][c], timing, offset_err, slope_err[c], mag_err[c], slips_seen[c]);
+      end
+      if (timing > worst_timing || -timing > worst_timing)
+        worst_timing = timing < 0 ? -timing : timing;
+      if (offset_err > worst_offset || -offset_err > worst_offset)
+        worst_offset = offset_err < 0 ? -offset_err : offset_err;
+      if (cause == "") hits++;
+      else begin
+        misses++;
+        $display("MEASURED sync_miss seed=%0d trial=%0d carrier=%0d cfo=%0.3f cause=%s",
+                 seed[t][c], t, c, cfo[t][c], cause);
+      end
+    end
+  endfunction
+
+  // one framed symbol finished
+  function automatic void symbol_done(int c);
+    real sum_slope = 0.0, worst_mag = 0.0;
+    real expect_step;
+    // phase step of y conj(x) per sample against the derotator word
+    expect_step = -2.0 * Pi * $itor(status_o[c].frac_offset) * 128.0 / 4294967296.0;
+    for (int k = 0; k < FftN; k++) begin
+      real mx = $sqrt(in_re[c][k] ** 2 + in_im[c][k] ** 2);
+      real my = $sqrt(cap_re[c][k] ** 2 + cap_im[c][k] ** 2);
+      if ((mx - my > worst_mag) || (my - mx > worst_mag)) worst_mag = mx > my ? mx - my : my - mx;
+    end
+    for (int k = 0; k + 1 < FftN; k++) begin
+      real ar = cap_re[c][k] * in_re[c][k] + cap_im[c][k] * in_im[c][k];
+      real ai = cap_im[c][k] * in_re[c][k] - cap_re[c][k] * in_im[c][k];
+      real br = cap_re[c][k+1] * in_re[c][k+1] + cap_im[c][k+1] * in_im[c][k+1];
+      real bi = cap_im[c][k+1] * in_re[c][k+1] - cap_re[c][k+1] * in_im[c][k+1];
+      sum_slope += $atan2(bi * ar - br * ai, br * ar + bi * ai);
+    end
+    if (worst_mag > mag_err[c]) mag_err[c] = worst_mag;
+    if ((sum_slope / (FftN - 1) - expect_step > slope_err[c]) ||
+        (expect_step - sum_slope / (FftN - 1) > slope_err[c]))
+      slope_err[c] = sum_slope / (FftN - 1) > expect_step ? sum_slope / (FftN - 1) - expect_step :
+          expect_step - sum_slope / (FftN - 1);
+  endfunction
+
+  function automatic void queue_bins(int c, tag_t tag);
+    real re[FftN], im[FftN];
+    stream_t s;
+    for (int k = 0; k < FftN; k++) begin
+      re[k] = cap_re[c][k];
+      im[k] = cap_im[c][k];
+    end
+    fft(re, im);
+    s.carrier = c;
+    s.tag = tag;
+    for (int v = -4; v <= 772; v++) begin
+      int k = ((v - 384 + bin_shift_o[c]) % FftN + FftN) % FftN;
+      s.values[v+4].re = sat16(re[k] / 32.0);
+      s.values[v+4].im = sat16(im[k] / 32.0);
+    end
+    pending.push_back(s);
+  endfunction
+
+  // framed output monitor
+  always @(posedge clk_i) begin
+    if (rst_ni && sym_o.valid) begin
+      automatic int c = sym_o.tag.carrier;
+      automatic int arrival = trial_clock - LatencyClocks;
+      int j;
+      if ((arrival - Idle - c) % 4 != 0) begin
+        $display("RESULT sync_slot FAIL carrier %0d at clock %0d", c, trial_clock);
+        errors++;
+      end
+      j = (arrival - Idle - c) / 4 - FftN;
+      if (sym_o.tag.first) begin
+        automatic int win = int'(sym_o.tag.win_offset);
+        if (last_win[c] >= 0 && win != last_win[c] && win != last_win[c] + 256) win_jumps[c]++;
+        last_win[c]  = win;
+        cap_count[c] = 0;
+        if (sym_o.tag.kind == SymR && sym_o.tag.frame == 0) r_start[c] = j;
+      end
+      if (cap_count[c] < FftN) begin
+        automatic logic [31:0] word = ring[c][j&8191];
+        cap_re[c][cap_count[c]] = $itor(sym_o.data.re);
+        cap_im[c][cap_count[c]] = $itor(sym_o.data.im);
+        in_re[c][cap_count[c]]  = $itor($signed(word[31:16]));
+        in_im[c][cap_count[c]]  = $itor($signed(word[15:0]));
+      end
+      cap_count[c]++;
+      if (sym_o.tag.last) begin
+        if (cap_count[c] != FftN || !sym_o.tag.last) begin
+          $display("RESULT sync_symbol_length FAIL carrier %0d count %0d", c, cap_count[c]);
+          errors++;
+        end
+        symbol_log[c].push_back({sym_o.tag.frame, 6'(sym_o.tag.data_index), sym_o.tag.kind});
+        if (sym_o.tag.kind == SymR) queue_bins(c, sym_o.tag);
+        symbol_done(c);
+      end
+    end
+  end
+
+  // events and results
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int c = 0; c < NumCarriers; c++) begin
+        if (frame_detected_o[c]) begin
+          if (detect_seen[c] == 0) detect_seen[c] = 1;
+          else s_checks[c]++;
+        end
+        if (data_start_o[c]) data_starts[c]++;
+        if (slip_o[c]) begin
+          slips_seen[c]++;
+          if (dut.u_framer.kind_q[c] == SymS) slip_kinds[c] |= 1;
+          if (dut.u_framer.kind_q[c] == SymR) slip_kinds[c] |= 2;
+          if (status_o[c].freq_loop != 0 || status_o[c].time_loop != 0) loop_jumps[c]++;
+        end
+        if (lock_loss_o[c] && mode == "directed") begin
+          $display("RESULT sync_lock FAIL lock loss carrier %0d", c);
+          errors++;
+        end
+      end
+      if (mode == "directed" && rsearch_o.valid && rsearch_o.pass && result_seen[rsearch_o.carrier] == 0)
+        ref_meas_due[rsearch_o.carrier] = 1;
+      if (rsearch_o.valid && result_seen[rsearch_o.carrier] == 0) begin
+        result_seen[rsearch_o.carrier]  = 1;
+        result_pass[rsearch_o.carrier]  = rsearch_o.pass;
+        result_shift[rsearch_o.carrier] = rsearch_o.shift;
+      end
+    end
+  end
+
+  // one reference measurement after acquisition, the window 8 samples early
+  always @(posedge clk_i) begin
+    meas_i <= '0;
+    for (int c = 0; c < NumCarriers; c++) begin
+      if (ref_meas_due[c] == 1) begin
+        meas_i.valid <= 1'b1;
+        meas_i.carrier <= carrier_t'(c);
+        meas_i.epoch <= epoch_i[c];
+        meas_i.from_ref <= 1'b1;
+        meas_i.delay <= -16'sd6144;
+        ref_meas_due[c] = 2;
+        break;
+      end
+    end
+  end
+
+  // bin tap driver
+  int gap = 0;
+  int bin_pos = -1;
+  stream_t active;
+  always @(posedge clk_i) begin
+    bin_i <= '0;
+    if (bin_pos >= 0) begin
+      bin_i.valid <= 1'b1;
+      bin_i.tag <= active.tag;
+      bin_i.tag.first <= bin_pos == 0;
+      bin_i.tag.last <= bin_pos == NumBinsOut - 1;
+      bin_i.tag.bin_shift <= bin_shift_o[active.carrier];
+      bin_i.v <= VExtW'(bin_pos - 4);
+      bin_i.data <= active.values[bin_pos];
+      bin_pos = (bin_pos == NumBinsOut - 1) ? -1 : bin_pos + 1;
+      gap = 0;
+    end else begin
+      gap++;
+      if (gap >= 247 && pending.size() > 0) begin
+        active  = pending.pop_front();
+        bin_pos = 0;
+      end
+    end
+  end
+
+  // stimulus
+  initial begin
+    int got;
+    logic [31:0] word;
+    string dir;
+    longint watchdog;
+    if (!$value$plusargs("stim=%s", dir)) $fatal(1, "no +stim");
+    if (!$value$plusargs("mode=%s", mode)) mode = "directed";
+    load_trials({dir, "/trials.txt"});
+    hex_fd = $fopen({dir, "/samples.hex"}, "r");
+    if (hex_fd == 0) $fatal(1, "cannot open samples");
+    sample_i = '0;
+    restart_i = '0;
+    meas_i = '0;
+    for (int c = 0; c < NumCarriers; c++) begin
+      epoch_i[c] = epoch_t'(c);
+      cfg_i[c] = '0;
+      cfg_i[c].enable = 1'b1;
+      cfg_i[c].det_threshold = 16'h6000;
+      cfg_i[c].fail_limit = 4'd3;
+      cfg_i[c].freq_kp_shift = 4'd15;
+      cfg_i[c].freq_ki_shift = 4'd4;
+      cfg_i[c].time_kp_shift = 4'd2;
+      cfg_i[c].time_ki_shift = 4'd6;
+      plan_i[c] = '0;
+      plan_i[c].ok = 1'b1;
+    end
+    repeat (3) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    watchdog = 0;
+    for (int t = 0; t < trial_count; t++) begin
+      automatic int total = Idle + 4 * samples[t][0];
+      cur_trial = t;
+      for (int c = 0; c < NumCarriers; c++) cfg_i[c].n_data = 8'(n_data[t][c]);
+      start_trial();
+      for (int k = 0; k < total; k++) begin
+        got = $fscanf(hex_fd, "%h\n", word);
+        if (got != 1) $fatal(1, "stimulus ended early");
+        @(negedge clk_i);
+        trial_clock = k;
+        restart_i   = '0;
+        if (k == 8) begin
+          restart_i = '1;
+          for (int c = 0; c < NumCarriers; c++) epoch_i[c] = epoch_i[c] + 1'b1;
+        end
+        sample_i.valid   = k >= Idle;
+        sample_i.carrier = carrier_t'(clock_count % 4);
+        clock_count++;
+        sample_i.data = word;
+        if (k >= Idle) begin
+          automatic int c = int'(sample_i.carrier);
+          ring[c][in_count[c]&8191] = word;
+          in_count[c]++;
+        end
+        watchdog++;
+        if (watchdog > 40_000_000) $fatal(1, "watchdog");
+      end
+      finish_trial(t);
+    end
+    if (mode == "campaign") begin
+      $display("MEASURED sync_detection_rate %0.2f %% (%0d of %0d)",
+               100.0 * hits / (hits + misses), hits, hits + misses);
+      $display("MEASURED sync_worst_timing_error %0.0f samples", worst_timing);
+      $display("MEASURED sync_worst_offset_error %0.4f spacings", worst_offset);
+      if (hits + misses != 400 || 100 * hits < 99 * (hits + misses)) errors++;
+      $display("RESULT sync_detect %s", errors == 0 ? "PASS" : "FAIL");
+    end else begin
+      if (misses != 0) errors++;
+      $display("RESULT sync_unit %s (%0d of %0d carriers)", errors == 0 ? "PASS" : "FAIL", hits,
+               hits + misses);
+    end
+    $finish;
+  end
+
+  // trial clock counts from the latest restart window
+  initial trial_clock = 0;
+
+endmodule

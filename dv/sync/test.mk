@@ -1,0 +1,31 @@
+SYNC_BUILD := $(BUILD)/sync
+SYNC_TB := $(SYNC_BUILD)/obj_tb/tb_sync
+SYNC_SRC := $(IW_ROOT)/rtl/iw_pkg.sv $(IW_ROOT)/rtl/iw_ram_1p.sv \
+	$(wildcard $(IW_ROOT)/rtl/sync/*.sv) $(IW_ROOT)/dv/sync/tb_sync.sv
+SYNC_RUN := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+UNIT_TESTS += test-sync-unit test-sync-detect test-sync-rsearch-margin
+
+.PHONY: test-sync-unit test-sync-detect test-sync-rsearch-margin
+
+$(SYNC_TB): $(SYNC_SRC) $(IW_ROOT)/rtl/sync/iw_sync.f
+	mkdir -p $(SYNC_BUILD)
+	cd $(SYNC_BUILD) && $(VERILATOR) --binary --timing --assert --x-initial unique -O2 -j 8 \
+		-Wno-fatal -Wno-lint -Wno-style +incdir+$(IW_ROOT)/rtl \
+		$(IW_ROOT)/rtl/iw_pkg.sv $(IW_ROOT)/rtl/iw_ram_1p.sv -f $(IW_ROOT)/rtl/sync/iw_sync.f \
+		$(IW_ROOT)/dv/sync/tb_sync.sv --top-module tb_sync --Mdir obj_tb -o tb_sync
+
+test-sync-unit: $(SYNC_TB)
+	$(PY) $(IW_ROOT)/dv/sync/gen_sync_stim.py --out $(SYNC_BUILD)/directed --mode directed --seed $(SEED)
+	$(SYNC_TB) +stim=$(SYNC_BUILD)/directed +mode=directed $(SYNC_RUN) | tee $(SYNC_BUILD)/unit.log
+	grep -q "^RESULT test-sync-unit PASS" $(SYNC_BUILD)/unit.log
+	! grep -q "FAIL\|%Error" $(SYNC_BUILD)/unit.log
+
+test-sync-detect: $(SYNC_TB)
+	$(PY) $(IW_ROOT)/dv/sync/gen_sync_stim.py --out $(SYNC_BUILD)/campaign --mode campaign --trials 400 --seed $(SEED)
+	$(SYNC_TB) +stim=$(SYNC_BUILD)/campaign +mode=campaign $(SYNC_RUN) | tee $(SYNC_BUILD)/detect.log
+	grep -q "^RESULT test-sync-detect PASS" $(SYNC_BUILD)/detect.log
+	! grep -q "%Error" $(SYNC_BUILD)/detect.log
+
+test-sync-rsearch-margin:
+	$(PY) $(IW_ROOT)/dv/sync/rsearch_margin.py 300

@@ -1,0 +1,120 @@
+module iw_ddc_hb1
+  import iw_pkg::*;
+  import iw_ddc_coef_pkg::*;
+  import iw_ddc_pkg::*;
+(
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  logic      restart_i,
+    input  logic      first_i,
+    input  mix_cplx_t mix_i,
+    output logic      valid_o,
+    output hb1_cplx_t data_o
+);
+
+  `include "iw_assert.svh"
+
+  localparam int unsigned LineLen = Hb1Taps + 1;
+  localparam int unsigned Center = Hb1Taps / 2;
+  localparam int unsigned PreW = MixW + 1;
+  localparam int unsigned CoefW = Hb1CoefFrac + 2;
+  localparam int unsigned ProdW = PreW + CoefW;
+  localparam int unsigned AccW = ProdW + 3;
+  localparam int unsigned Shift = Hb1CoefFrac + GuardBits - Hb1FracBits;
+  localparam int unsigned ShiftedW = AccW - Shift;
+
+  typedef logic signed [MixW-1:0] mix_t;
+  typedef logic signed [PreW-1:0] pre_t;
+  typedef logic signed [ProdW-1:0] prod_t;
+  typedef logic signed [AccW-1:0] acc_t;
+  typedef logic signed [Hb1W-1:0] out_t;
+
+  mix_cplx_t line_q[LineLen];
+  mix_t operand[Hb1Taps];
+
+  pre_t pre_q[Hb1Half];
+  mix_t center_q;
+  prod_t prod_q[Hb1Half];
+  prod_t center_prod_q;
+  acc_t sum_q[3];
+  acc_t acc_q;
+  logic signed [ShiftedW-1:0] shifted;
+  out_t result_q;
+  out_t real_q;
+
+  // delay line
+  always_ff @(posedge clk_i) begin
+    if (restart_i) begin
+      for (int k = 0; k < LineLen; k++) begin
+        line_q[k] <= '0;
+      end
+    end else begin
+      line_q[0] <= mix_i;
+      for (int k = 1; k < LineLen; k++) begin
+        line_q[k] <= line_q[k-1];
+      end
+    end
+  end
+
+  // the imaginary part comes one clock later, so it is read one tap further on
+  always_comb begin
+    for (int k = 0; k < Hb1Taps; k++) begin
+      operand[k] = first_i ? line_q[k].re : line_q[k+1].im;
+    end
+  end
+
+  // symmetric pre-add
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Hb1Half; k++) begin
+      pre_q[k] <= pre_t'(operand[2*k]) + pre_t'(operand[Hb1Taps-1-2*k]);
+    end
+    center_q <= operand[Center];
+  end
+
+  // constant multiply
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Hb1Half; k++) begin
+      prod_q[k] <= prod_t'(pre_q[k]) * prod_t'(Hb1Side[k]);
+    end
+    center_prod_q <= prod_t'(center_q) * prod_t'(Hb1Center);
+  end
+
+  // adder tree with rounding
+  always_ff @(posedge clk_i) begin
+    sum_q[0] <= acc_t'(prod_q[0]) + acc_t'(prod_q[1]);
+    sum_q[1] <= acc_t'(prod_q[2]) + acc_t'(prod_q[3]);
+    sum_q[2] <= acc_t'(center_prod_q) + acc_t'(1 << (Shift - 1));
+  end
+
+  always_ff @(posedge clk_i) begin
+    acc_q <= sum_q[0] + sum_q[1] + sum_q[2];
+  end
+
+  // shift and saturate
+  assign shifted = ShiftedW'(acc_q >>> Shift);
+
+  always_ff @(posedge clk_i) begin
+    if (shifted > ShiftedW'(out_t'({1'b0, {(Hb1W - 1) {1'b1}}}))) begin
+      result_q <= {1'b0, {(Hb1W - 1) {1'b1}}};
+    end else if (shifted < ShiftedW'(out_t'({1'b1, {(Hb1W - 1) {1'b0}}}))) begin
+      result_q <= {1'b1, {(Hb1W - 1) {1'b0}}};
+    end else begin
+      result_q <= out_t'(shifted);
+    end
+  end
+
+  // the result stage is five clocks behind the operand select, so it holds the
+  // real part while first_i is low and the imaginary part while it is high
+  always_ff @(posedge clk_i) begin
+    if (!first_i) begin
+      real_q <= result_q;
+    end
+  end
+
+  assign valid_o   = first_i;
+  assign data_o.re = real_q;
+  assign data_o.im = result_q;
+
+  `IW_ASSERT_KNOWN(FirstKnown, first_i)
+
+endmodule

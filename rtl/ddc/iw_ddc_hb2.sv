@@ -1,0 +1,184 @@
+module iw_ddc_hb2
+  import iw_pkg::*;
+  import iw_ddc_coef_pkg::*;
+  import iw_ddc_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic      [NumCarriers-1:0] restart_i,
+    input  carrier_t                    slot_i,
+    input  logic      [NumCarriers-1:0] valid_i,
+    input  hb1_cplx_t [NumCarriers-1:0] data_i,
+    output carrier_t                    carrier_o,
+    output cplx_t                       data_o
+);
+
+  `include "iw_assert.svh"
+
+  // even-phase taps are the new sample and EvenLen - 1 stored ones
+  localparam int unsigned EvenLen = 2 * Hb2Half;
+  localparam int unsigned OddLen = Hb2Half;
+  localparam int unsigned Products = Hb2Half + 1;
+  localparam int unsigned PreW = Hb1W + 1;
+  localparam int unsigned CoefW = Hb2CoefFrac + 2;
+  localparam int unsigned ProdW = PreW + CoefW;
+  localparam int unsigned AccW = ProdW + 4;
+  localparam int unsigned Shift = Hb2CoefFrac + Hb1FracBits;
+  localparam int unsigned ShiftedW = AccW - Shift;
+  localparam int unsigned Depth = Hb2Depth - 1;
+
+  typedef logic signed [Hb1W-1:0] word_t;
+  typedef logic signed [PreW-1:0] pre_t;
+  typedef logic signed [ProdW-1:0] prod_t;
+  typedef logic signed [AccW-1:0] acc_t;
+  typedef logic signed [ShiftedW-1:0] shifted_t;
+  typedef logic signed [SampleW-1:0] sample_t;
+
+  typedef struct packed {
+    pre_t re;
+    pre_t im;
+  } pre_cplx_t;
+
+  typedef struct packed {
+    prod_t re;
+    prod_t im;
+  } prod_cplx_t;
+
+  typedef struct packed {
+    acc_t re;
+    acc_t im;
+  } acc_cplx_t;
+
+  carrier_t even_carrier;
+  carrier_t odd_carrier;
+  hb1_cplx_t even_q[NumCarriers][EvenLen-1];
+  hb1_cplx_t odd_q[NumCarriers][OddLen];
+  hb1_cplx_t tap[EvenLen];
+
+  pre_cplx_t pre_q[Hb2Half];
+  hb1_cplx_t center_q;
+  prod_cplx_t prod_q[Products];
+  acc_cplx_t sum6_q[6];
+  acc_cplx_t sum3_q[3];
+  acc_cplx_t sum2_q[2];
+  acc_cplx_t acc_q;
+  carrier_t carrier_q[Depth];
+
+  // carrier c delivers its even sample while carrier c + 2 delivers its odd one,
+  // timed so that the result of carrier c leaves in slot c
+  assign even_carrier = slot_i + carrier_t'(Hb2Depth);
+  assign odd_carrier  = even_carrier + carrier_t'(2);
+
+  // per-carrier delay lines, written only by their own carrier
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NumCarriers; c++) begin
+      if (restart_i[c]) begin
+        for (int k = 0; k < EvenLen - 1; k++) begin
+          even_q[c][k] <= '0;
+        end
+        for (int k = 0; k < OddLen; k++) begin
+          odd_q[c][k] <= '0;
+        end
+      end else if (carrier_t'(c) == even_carrier) begin
+        even_q[c][0] <= data_i[c];
+        for (int k = 1; k < EvenLen - 1; k++) begin
+          even_q[c][k] <= even_q[c][k-1];
+        end
+      end else if (carrier_t'(c) == odd_carrier) begin
+        odd_q[c][0] <= data_i[c];
+        for (int k = 1; k < OddLen; k++) begin
+          odd_q[c][k] <= odd_q[c][k-1];
+        end
+      end
+    end
+  end
+
+  // taps of the carrier in turn
+  always_comb begin
+    tap[0] = data_i[even_carrier];
+    for (int k = 1; k < EvenLen; k++) begin
+      tap[k] = even_q[even_carrier][k-1];
+    end
+  end
+
+  // symmetric pre-add
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Hb2Half; k++) begin
+      pre_q[k].re <= pre_t'(tap[k].re) + pre_t'(tap[EvenLen-1-k].re);
+      pre_q[k].im <= pre_t'(tap[k].im) + pre_t'(tap[EvenLen-1-k].im);
+    end
+    center_q <= odd_q[even_carrier][OddLen-1];
+  end
+
+  // constant multiply
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Hb2Half; k++) begin
+      prod_q[k].re <= prod_t'(pre_q[k].re) * prod_t'(Hb2Side[k]);
+      prod_q[k].im <= prod_t'(pre_q[k].im) * prod_t'(Hb2Side[k]);
+    end
+    prod_q[Hb2Half].re <= prod_t'(center_q.re) * prod_t'(Hb2Center);
+    prod_q[Hb2Half].im <= prod_t'(center_q.im) * prod_t'(Hb2Center);
+  end
+
+  // adder tree, twelve to one, with rounding
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < 6; k++) begin
+      sum6_q[k].re <= acc_t'(prod_q[2*k].re) + acc_t'(prod_q[2*k+1].re);
+      sum6_q[k].im <= acc_t'(prod_q[2*k].im) + acc_t'(prod_q[2*k+1].im);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < 3; k++) begin
+      sum3_q[k].re <= sum6_q[2*k].re + sum6_q[2*k+1].re;
+      sum3_q[k].im <= sum6_q[2*k].im + sum6_q[2*k+1].im;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sum2_q[0].re <= sum3_q[0].re + sum3_q[1].re;
+    sum2_q[0].im <= sum3_q[0].im + sum3_q[1].im;
+    sum2_q[1].re <= sum3_q[2].re + acc_t'(1 << (Shift - 1));
+    sum2_q[1].im <= sum3_q[2].im + acc_t'(1 << (Shift - 1));
+  end
+
+  always_ff @(posedge clk_i) begin
+    acc_q.re <= sum2_q[0].re + sum2_q[1].re;
+    acc_q.im <= sum2_q[0].im + sum2_q[1].im;
+  end
+
+  // carrier alongside the pipeline, reset as if the slot counter had run before reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < Depth; k++) begin
+        carrier_q[k] <= carrier_t'(Hb2Depth - 1 - k);
+      end
+    end else begin
+      carrier_q[0] <= even_carrier;
+      for (int k = 1; k < Depth; k++) begin
+        carrier_q[k] <= carrier_q[k-1];
+      end
+    end
+  end
+
+  // shift and saturate
+  function automatic sample_t saturate(acc_t value);
+    shifted_t shifted;
+    shifted = shifted_t'(value >>> Shift);
+    if (shifted > shifted_t'(sample_t'({1'b0, {(SampleW - 1) {1'b1}}}))) begin
+      return {1'b0, {(SampleW - 1) {1'b1}}};
+    end else if (shifted < shifted_t'(sample_t'({1'b1, {(SampleW - 1) {1'b0}}}))) begin
+      return {1'b1, {(SampleW - 1) {1'b0}}};
+    end
+    return sample_t'(shifted);
+  endfunction
+
+  assign data_o.re = saturate(acc_q.re);
+  assign data_o.im = saturate(acc_q.im);
+  assign carrier_o = carrier_q[Depth-1];
+
+  `IW_ASSERT(EvenSampleArrives, valid_i[even_carrier])
+  `IW_ASSERT(OddSampleArrives, valid_i[odd_carrier])
+  `IW_ASSERT(TwoSamplesPerClock, $countones(valid_i) == 2)
+
+endmodule

@@ -1,0 +1,387 @@
+module iw_sync_corr
+  import iw_pkg::*;
+  import iw_sync_pkg::*;
+(
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  mux_sample_t                         sample_i,
+    input  logic        [NumCarriers-1:0]       restart_i,
+    input  epoch_t      [NumCarriers-1:0]       epoch_i,
+    input  logic        [NumCarriers-1:0][15:0] threshold_i,
+    output corr_row_t                           row_o
+);
+
+  `include "iw_assert.svh"
+
+  typedef logic signed [CorrSampleW-1:0] corr_sample_t;
+  typedef logic signed [2*CorrSampleW:0] prod_t;
+  typedef logic [2*CorrSampleW-1:0] power_t;
+
+  typedef struct packed {
+    logic valid;
+    carrier_t carrier;
+    epoch_t epoch;
+    logic [CountW-1:0] count;
+    logic [DelayAddrW-1:0] addr;
+    cplx_t data;
+  } entry_t;
+
+  function automatic corr_sample_t narrow(logic signed [SampleW-1:0] value);
+    logic signed [SampleW:0] rounded;
+    rounded = ((SampleW + 1)'(value) + (SampleW + 1)'(8)) >>> 4;
+    if (rounded > (SampleW + 1)'(2 ** (CorrSampleW - 1) - 1)) begin
+      return corr_sample_t'(2 ** (CorrSampleW - 1) - 1);
+    end
+    return corr_sample_t'(rounded);
+  endfunction
+
+  // sample counters and write pointers
+  logic [CountW-1:0] count_q[NumCarriers];
+  logic [DelayAddrW-1:0] wptr_q[NumCarriers];
+  entry_t s1_q, s2_q, s3_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumCarriers; c++) begin
+        count_q[c] <= '0;
+        wptr_q[c]  <= '0;
+      end
+      s1_q <= '0;
+      s2_q <= '0;
+      s3_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCarriers; c++) begin
+        if (restart_i[c]) begin
+          count_q[c] <= '0;
+          wptr_q[c]  <= '0;
+        end
+      end
+      if (sample_i.valid) begin
+        count_q[sample_i.carrier] <= restart_i[sample_i.carrier] ? CountW'(1) :
+            (count_q[sample_i.carrier] == CountW'(FftN)) ? CountW'(FftN) :
+            count_q[sample_i.carrier] + 1'b1;
+        wptr_q[sample_i.carrier] <= restart_i[sample_i.carrier] ? DelayAddrW'(1) :
+            wptr_q[sample_i.carrier] + 1'b1;
+      end
+      s1_q.valid <= sample_i.valid;
+      s1_q.carrier <= sample_i.carrier;
+      s1_q.epoch   <= epoch_i[sample_i.carrier];
+      s1_q.count   <= restart_i[sample_i.carrier] ? '0 : count_q[sample_i.carrier];
+      s1_q.addr    <= restart_i[sample_i.carrier] ? '0 : wptr_q[sample_i.carrier];
+      s1_q.data    <= sample_i.data;
+      s2_q <= s1_q;
+      s3_q <= s2_q;
+    end
+  end
+
+  // delay lines, read oldest, read middle, then write
+  logic [NumCarriers-1:0] ram_req, ram_we;
+  logic [NumCarriers-1:0][DelayAddrW-1:0] ram_addr;
+  logic [NumCarriers-1:0][ 2*SampleW-1:0] ram_rdata;
+
+  always_comb begin
+    for (int c = 0; c < NumCarriers; c++) begin
+      ram_req[c]  = 1'b0;
+      ram_we[c]   = 1'b0;
+      ram_addr[c] = '0;
+      if (s1_q.valid && (s1_q.carrier == carrier_t'(c))) begin
+        ram_req[c]  = 1'b1;
+        ram_addr[c] = s1_q.addr;
+      end else if (s2_q.valid && (s2_q.carrier == carrier_t'(c))) begin
+        ram_req[c]  = 1'b1;
+        ram_addr[c] = s2_q.addr - DelayAddrW'(HalfLen);
+      end else if (s3_q.valid && (s3_q.carrier == carrier_t'(c))) begin
+        ram_req[c]  = 1'b1;
+        ram_we[c]   = 1'b1;
+        ram_addr[c] = s3_q.addr;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumCarriers; c++) begin : g_delay
+    iw_ram_1p #(
+        .Depth(FftN),
+        .Width(2 * SampleW)
+    ) u_delay (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (ram_req[c]),
+        .we_i   (ram_we[c]),
+        .addr_i (ram_addr[c]),
+        .wdata_i(s3_q.data),
+        .rdata_o(ram_rdata[c])
+    );
+  end
+
+  // products of new, middle and oldest sample
+  cplx_t s3_old_q, s4_old_q, s4_mid_q, s4_new_q;
+  logic s4_valid_q;
+  carrier_t s4_carrier_q;
+  epoch_t s4_epoch_q;
+  logic [CountW-1:0] s4_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s3_q.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s3_old_q     <= cplx_t'(ram_rdata[s2_q.carrier]);
+    s4_old_q     <= s3_old_q;
+    s4_mid_q     <= cplx_t'(ram_rdata[s3_q.carrier]);
+    s4_new_q     <= s3_q.data;
+    s4_carrier_q <= s3_q.carrier;
+    s4_epoch_q   <= s3_q.epoch;
+    s4_count_q   <= s3_q.count;
+  end
+
+  corr_sample_t new_re, new_im, mid_re, mid_im, old_re, old_im;
+  prod_t in_re, in_im, out_re, out_im;
+  power_t in_pow, out_pow;
+
+  always_comb begin
+    new_re  = narrow(s4_new_q.re);
+    new_im  = narrow(s4_new_q.im);
+    mid_re  = s4_count_q >= CountW'(HalfLen) ? narrow(s4_mid_q.re) : '0;
+    mid_im  = s4_count_q >= CountW'(HalfLen) ? narrow(s4_mid_q.im) : '0;
+    old_re  = s4_count_q >= CountW'(FftN) ? narrow(s4_old_q.re) : '0;
+    old_im  = s4_count_q >= CountW'(FftN) ? narrow(s4_old_q.im) : '0;
+    in_re   = prod_t'(new_re * mid_re) + prod_t'(new_im * mid_im);
+    in_im   = prod_t'(new_im * mid_re) - prod_t'(new_re * mid_im);
+    out_re  = prod_t'(mid_re * old_re) + prod_t'(mid_im * old_im);
+    out_im  = prod_t'(mid_im * old_re) - prod_t'(mid_re * old_im);
+    in_pow  = power_t'(new_re * new_re) + power_t'(new_im * new_im);
+    out_pow = power_t'(old_re * old_re) + power_t'(old_im * old_im);
+  end
+
+  typedef struct packed {
+    logic valid;
+    carrier_t carrier;
+    epoch_t epoch;
+    logic [CountW-1:0] count;
+    cplx_t old;
+  } tail_t;
+
+  tail_t s5_q, s6_q;
+  prod_t s5_in_re_q, s5_in_im_q, s5_out_re_q, s5_out_im_q;
+  power_t s5_in_pow_q, s5_out_pow_q;
+  logic signed [2*CorrSampleW+1:0] s6_dp_re_q, s6_dp_im_q;
+  logic signed [2*CorrSampleW:0] s6_de_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s5_q <= '0;
+      s6_q <= '0;
+    end else begin
+      s5_q.valid   <= s4_valid_q;
+      s6_q         <= s5_q;
+      s5_q.carrier <= s4_carrier_q;
+      s5_q.epoch   <= s4_epoch_q;
+      s5_q.count   <= s4_count_q;
+      s5_q.old     <= s4_old_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s5_in_re_q   <= in_re;
+    s5_in_im_q   <= in_im;
+    s5_out_re_q  <= out_re;
+    s5_out_im_q  <= out_im;
+    s5_in_pow_q  <= in_pow;
+    s5_out_pow_q <= out_pow;
+    s6_dp_re_q   <= (2 * CorrSampleW + 2)'(s5_in_re_q) - (2 * CorrSampleW + 2)'(s5_out_re_q);
+    s6_dp_im_q   <= (2 * CorrSampleW + 2)'(s5_in_im_q) - (2 * CorrSampleW + 2)'(s5_out_im_q);
+    s6_de_q      <= $signed({1'b0, s5_in_pow_q}) - $signed({1'b0, s5_out_pow_q});
+  end
+
+  // running sums
+  logic signed [CorrW-1:0] sum_re_q[NumCarriers], sum_im_q[NumCarriers];
+  logic [EnergyW-1:0] energy_q[NumCarriers];
+  logic s6_live;
+
+  assign s6_live = s6_q.valid && (s6_q.epoch == epoch_i[s6_q.carrier]) && !restart_i[s6_q.carrier];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumCarriers; c++) begin
+        sum_re_q[c] <= '0;
+        sum_im_q[c] <= '0;
+        energy_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NumCarriers; c++) begin
+        if (restart_i[c]) begin
+          sum_re_q[c] <= '0;
+          sum_im_q[c] <= '0;
+          energy_q[c] <= '0;
+        end
+      end
+      if (s6_live) begin
+        sum_re_q[s6_q.carrier] <= sum_re_q[s6_q.carrier] + CorrW'(s6_dp_re_q);
+        sum_im_q[s6_q.carrier] <= sum_im_q[s6_q.carrier] + CorrW'(s6_dp_im_q);
+        energy_q[s6_q.carrier] <= energy_q[s6_q.carrier] + EnergyW'(s6_de_q);
+      end
+    end
+  end
+
+  // normalization and threshold
+  tail_t s7_q, s8_q, s9_q, s10_q, s11_q;
+  logic signed [CorrW-1:0] s7_p_re_q, s7_p_im_q, s8_p_re_q, s8_p_im_q;
+  logic [EnergyW-1:0] s7_e_q, s8_e_q;
+  logic [4:0] s8_shift_q;
+  logic s8_enough_q, s9_enough_q, s10_enough_q;
+  logic signed [NormW-1:0] s9_p_re_q, s9_p_im_q, s10_p_re_q, s10_p_im_q, s11_p_re_q, s11_p_im_q;
+  logic [15:0] s9_e_q;
+  logic [15:0] s9_threshold_q;
+  logic [2*NormW-1:0] s10_sq_re_q, s10_sq_im_q;
+  logic [15:0] s10_scaled_q;
+  logic [2*NormW+1:0] s11_lhs_q;
+  logic [31:0] s11_rhs_q;
+  logic s11_enough_q;
+  logic [15:0] threshold_sel;
+
+  logic [5:0] bit_len_wide;
+  always_comb begin
+    bit_len_wide = '0;
+    for (int b = 0; b < EnergyW; b++) begin
+      if (s7_e_q[b]) begin
+        bit_len_wide = 6'(b + 1);
+      end
+    end
+  end
+
+  assign threshold_sel = threshold_i[s8_q.carrier];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s7_q  <= '0;
+      s8_q  <= '0;
+      s9_q  <= '0;
+      s10_q <= '0;
+      s11_q <= '0;
+    end else begin
+      s7_q <= s6_q;
+      s7_q.valid <= s6_live;
+      s8_q <= s7_q;
+      s9_q <= s8_q;
+      s10_q <= s9_q;
+      s11_q <= s10_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s7_p_re_q <= sum_re_q[s6_q.carrier] + CorrW'(s6_dp_re_q);
+    s7_p_im_q <= sum_im_q[s6_q.carrier] + CorrW'(s6_dp_im_q);
+    s7_e_q <= energy_q[s6_q.carrier] + EnergyW'(s6_de_q);
+
+    s8_p_re_q <= s7_p_re_q;
+    s8_p_im_q <= s7_p_im_q;
+    s8_e_q <= s7_e_q;
+    s8_enough_q <= bit_len_wide > 6'd16;
+    s8_shift_q <= bit_len_wide > 6'd16 ? 5'(bit_len_wide - 6'd16) : '0;
+
+    s9_enough_q <= s8_enough_q;
+    s9_p_re_q <= NormW'(s8_p_re_q >>> s8_shift_q);
+    s9_p_im_q <= NormW'(s8_p_im_q >>> s8_shift_q);
+    s9_e_q <= 16'(s8_e_q >> s8_shift_q);
+    s9_threshold_q <= threshold_sel;
+
+    s10_enough_q <= s9_enough_q;
+    s10_p_re_q <= s9_p_re_q;
+    s10_p_im_q <= s9_p_im_q;
+    s10_sq_re_q <= (2 * NormW)'(s9_p_re_q * s9_p_re_q);
+    s10_sq_im_q <= (2 * NormW)'(s9_p_im_q * s9_p_im_q);
+    s10_scaled_q <= 16'((32'(s9_e_q) * 32'(s9_threshold_q)) >> 16);
+
+    s11_enough_q <= s10_enough_q;
+    s11_p_re_q <= s10_p_re_q;
+    s11_p_im_q <= s10_p_im_q;
+    s11_lhs_q <= ((2 * NormW + 2)'(s10_sq_re_q) + (2 * NormW + 2)'(s10_sq_im_q)) << 2;
+    s11_rhs_q <= 32'(s10_scaled_q) * 32'(s10_scaled_q);
+  end
+
+  logic s11_eligible;
+  assign s11_eligible = s11_enough_q && (s11_q.count >= CountW'(FftN - 1)) &&
+      (s11_lhs_q >= (2 * NormW + 2)'(s11_rhs_q));
+
+  // plateau runs
+  logic run_open_q[NumCarriers];
+  logic [RunW-1:0] run_len_q[NumCarriers], run_last_q[NumCarriers];
+  logic [6:0] run_gap_q[NumCarriers];
+  run_acc_t run_re_q[NumCarriers], run_im_q[NumCarriers];
+  logic s11_live;
+  carrier_t rc;
+  logic [RunW-1:0] next_len;
+  logic [6:0] next_gap;
+  logic close_run, abandon_run;
+
+  assign s11_live = s11_q.valid && (s11_q.epoch == epoch_i[s11_q.carrier]) &&
+      !restart_i[s11_q.carrier];
+  assign rc = s11_q.carrier;
+  assign next_len = run_len_q[rc] + 1'b1;
+  assign next_gap = run_gap_q[rc] + 1'b1;
+  assign close_run = run_open_q[rc] && !s11_eligible && (next_gap == 7'(RunGap));
+  assign abandon_run = run_open_q[rc] && !close_run && (next_len == RunW'(RunMax));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumCarriers; c++) begin
+        run_open_q[c] <= 1'b0;
+        run_len_q[c]  <= '0;
+        run_last_q[c] <= '0;
+        run_gap_q[c]  <= '0;
+        run_re_q[c]   <= '0;
+        run_im_q[c]   <= '0;
+      end
+      row_o <= '0;
+    end else begin
+      for (int c = 0; c < NumCarriers; c++) begin
+        if (restart_i[c]) begin
+          run_open_q[c] <= 1'b0;
+        end
+      end
+      row_o.valid   <= s11_live;
+      row_o.detect  <= s11_live && close_run && (run_last_q[rc] >= RunW'(RunMinLast));
+      row_o.carrier <= s11_q.carrier;
+      row_o.epoch   <= s11_q.epoch;
+      row_o.age     <= next_len - (run_last_q[rc] >> 1);
+      row_o.acc_re  <= run_re_q[rc];
+      row_o.acc_im  <= run_im_q[rc];
+      row_o.data    <= s11_q.old;
+      if (s11_live) begin
+        if (!run_open_q[rc]) begin
+          if (s11_eligible) begin
+            run_open_q[rc] <= 1'b1;
+            run_len_q[rc]  <= '0;
+            run_last_q[rc] <= '0;
+            run_gap_q[rc]  <= '0;
+            run_re_q[rc]   <= RunAccW'(s11_p_re_q);
+            run_im_q[rc]   <= RunAccW'(s11_p_im_q);
+          end
+        end else if (close_run || abandon_run) begin
+          run_open_q[rc] <= 1'b0;
+        end else begin
+          run_len_q[rc] <= next_len;
+          if (s11_eligible) begin
+            run_last_q[rc] <= next_len;
+            run_gap_q[rc]  <= '0;
+            run_re_q[rc]   <= run_re_q[rc] + RunAccW'(s11_p_re_q);
+            run_im_q[rc]   <= run_im_q[rc] + RunAccW'(s11_p_im_q);
+          end else begin
+            run_gap_q[rc] <= next_gap;
+          end
+        end
+      end
+    end
+  end
+
+  `IW_ASSERT(ram_one_access_a, !(s1_q.valid && s2_q.valid && (s1_q.carrier == s2_q.carrier)))
+  `IW_ASSERT(ram_no_clash_a, !(s1_q.valid && s3_q.valid && (s1_q.carrier == s3_q.carrier)))
+  `IW_ASSERT(
+      norm_bound_a,
+      !s10_q.valid || !s10_enough_q || ((s10_p_re_q != NormW'(-(2 ** (NormW - 1)))) && (s10_p_im_q != NormW'(-(2 ** (NormW - 1))))))
+
+endmodule
