@@ -51,10 +51,10 @@ def candidates(unit, kind):
         path = os.path.join(folder, name)
         with open(path, encoding="utf-8") as handle:
             for number, text in enumerate(handle, 1):
-                if SKIP.match(text) or "assert" in text or "IW_" in text:
+                if SKIP.match(text) or "assert" in text or "IW_" in text or "rst_ni" in text:
                     continue
                 body = text.split("//")[0]
-                if not any(old in body for old, _ in OPERATORS):
+                if mutate(text) is None:
                     continue
                 is_control = bool(CONTROL.search(body))
                 if (kind == "control") == is_control:
@@ -62,11 +62,17 @@ def candidates(unit, kind):
     return rows
 
 
+ASSIGN = re.compile(r"^(\s*(?:assign\s+)?[A-Za-z_][\w\[\]\.:+\-*' ()]*?\s(?:<=|=)\s)")
+
+
 def mutate(text):
-    body = text.split("//")[0]
+    body = text.split("//")[0].rstrip("\n")
+    match = ASSIGN.match(body)
+    head = match.group(1) if match else ""
+    tail = body[len(head):]
     for old, new in OPERATORS:
-        if old in body:
-            return body.rstrip("\n"), body.replace(old, new, 1).rstrip("\n")
+        if old in tail:
+            return body, head + tail.replace(old, new, 1)
     return None
 
 
