@@ -21,10 +21,14 @@ FORMAL_JOBS :=
 
 include $(sort $(wildcard $(IW_ROOT)/dv/*/test.mk))
 include $(sort $(wildcard $(IW_ROOT)/formal/*/formal.mk))
+-include $(IW_ROOT)/syn/synth.mk
 
-.PHONY: all pyenv lint elab test formal mutants synth pnr clean
+.PHONY: all ci pyenv lint elab test formal mutants clean
 
 all: lint elab test
+
+# what every landing runs
+ci: lint elab test mutants
 
 pyenv: $(VENV)/.done
 
@@ -51,7 +55,7 @@ clean:
 	rm -rf $(BUILD)
 
 # units whose share of the mutant table runs in CI
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= eq csr chest ddc sync
 
 mutants: pyenv
 	cd $(IW_ROOT) && $(PY) scripts/mutants.py run --jobs 4 $(MUTANT_UNITS)

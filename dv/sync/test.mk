@@ -18,13 +18,13 @@ $(SYNC_TB): $(SYNC_SRC) $(IW_ROOT)/rtl/sync/iw_sync.f
 test-sync-unit: $(SYNC_TB)
 	$(PY) $(IW_ROOT)/dv/sync/gen_sync_stim.py --out $(SYNC_BUILD)/directed --mode directed --seed $(SEED)
 	$(SYNC_TB) +stim=$(SYNC_BUILD)/directed +mode=directed $(SYNC_RUN) | tee $(SYNC_BUILD)/unit.log
-	grep -q "^RESULT test-sync-unit PASS" $(SYNC_BUILD)/unit.log
+	grep -q "^RESULT sync_unit PASS" $(SYNC_BUILD)/unit.log
 	! grep -q "FAIL\|%Error" $(SYNC_BUILD)/unit.log
 
 test-sync-detect: $(SYNC_TB)
 	$(PY) $(IW_ROOT)/dv/sync/gen_sync_stim.py --out $(SYNC_BUILD)/campaign --mode campaign --trials 400 --seed $(SEED)
 	$(SYNC_TB) +stim=$(SYNC_BUILD)/campaign +mode=campaign $(SYNC_RUN) | tee $(SYNC_BUILD)/detect.log
-	grep -q "^RESULT test-sync-detect PASS" $(SYNC_BUILD)/detect.log
+	grep -q "^RESULT sync_detect PASS" $(SYNC_BUILD)/detect.log
 	! grep -q "%Error" $(SYNC_BUILD)/detect.log
 
 test-sync-rsearch-margin:
