@@ -51,8 +51,8 @@ def transform(re, im):
         sr, si = ar + br, ai + bi
         dr, di = ar - br, ai - bi
         if s % 2 == 0:
-            sr, si = (sr + 1) >> 1, (si + 1) >> 1
-            dr, di = (dr + 1) >> 1, (di + 1) >> 1
+            sr, si = sat((sr + 1) >> 1, INTERNAL_W), sat((si + 1) >> 1, INTERNAL_W)
+            dr, di = sat((dr + 1) >> 1, INTERNAL_W), sat((di + 1) >> 1, INTERNAL_W)
         else:
             sr, si, dr, di = (sat(v, INTERNAL_W) for v in (sr, si, dr, di))
         xr[:, ia], xi[:, ia] = sr, si
