@@ -41,3 +41,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/chest/iw_chest_meas.sv" -match "*'cur_q
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/chest/iw_chest_meas.sv" -match "*'start_prev'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/chest/iw_chest_meas.sv" -match "*'rsearch_prev'*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/chest/iw_chest_meas.sv" -match "*'done_prev'*"
+
+// port A of a two-port macro only writes, so its read data stays open
+lint_off -rule PINMISSING -file "*/rtl/iw_sram_2p.sv" -match "*'A_DOUT'*"
+
+// rst_ni also disables the concurrent assertions of the front end
+lint_off -rule SYNCASYNCNET -file "*/rtl/fe/iw_fe*.sv"
