@@ -34,9 +34,13 @@ Shares
 
 ``make test-noise-budget`` computes every share from the word lengths of
 rtl/iw_pkg.sv and the unit chapters and prints it as a MEASURED line. The FFT
-share is measured on the bit-exact transform model with a 64-QAM symbol at
-the stream scale. The others are computed from the quantizer step sizes and
-the error bounds that the chapters state.
+share is measured on the bit-exact transform model with a 64-QAM symbol at the
+stream scale. The others are computed from the quantizer step sizes and the
+error bounds that the chapters state. The two front-end shares are measured on
+the bit-exact front-end model (dv/model/iwmodel/fe.py) against the same
+quantized filters in double precision, with a carrier at -30 dBFS for each of
+the nine stage plans. The worst plan is entered, and ``make test-model``
+prints both.
 
 .. list-table::
    :header-rows: 1
@@ -52,15 +56,17 @@ the error bounds that the chapters state.
      - -50 dB
      - meets
    * - front end, stage 1
-     - 16-bit output at 8 x the ADC scale, 153.6 Msps
-     - -69.3 dB
+     - 20-bit words with 6 fraction bits, truncating allpass recursions,
+       153.6 Msps
+     - -67.1 dB
      - -55 dB
-     - meets (output format only)
+     - meets
    * - front end, stage 2
-     - 16-bit output at 8 x the ADC scale, 76.8 Msps
-     - -66.3 dB
+     - 20-bit words in the sections, 16-bit output at 8 x the ADC scale,
+       76.8 Msps
+     - -63.1 dB
      - -55 dB
-     - meets (output format only)
+     - meets
    * - fine NCO and mixer
      - 24-bit phase, 18 CORDIC iterations, spurs below -100 dBc
      - -100 dB
@@ -113,11 +119,10 @@ the derotator are the largest items at the low end of the level range.
 Limits of the budget
 --------------------
 
-The front-end shares hold only the rounding of the 16-bit stage outputs. The
-rounding inside the allpass recursions and the passband error of the
-quantized filters are not yet included, because the front-end chapter does
-not yet give the internal word lengths. The derotator and equalizer shares use
-the stated error bounds as uniform errors, which overstates them. A sampling
-clock offset adds inter-carrier interference that no word length removes
-(about -34 dB averaged over the band at 50 ppm), so the noiseless EVM target
-can be met only without it.
+The front-end shares hold the truncation inside the allpass recursions and the
+rounding of the stage outputs. The passband error of the quantized filters is
+not included. The derotator and equalizer shares use the stated error bounds
+as uniform errors, which overstates them. A sampling clock offset adds
+inter-carrier interference that no word length removes (about -34 dB averaged
+over the band at 50 ppm), so the noiseless EVM target can be met only without
+it.

@@ -3,6 +3,7 @@ import sys
 import numpy as np
 
 from . import fft
+from . import fe
 from . import waveform as wf
 
 OCCUPIED_HZ = wf.NUM_ACTIVE * wf.SPACING
@@ -58,9 +59,10 @@ def shares(level_dbfs=LEVEL_DBFS):
     out = {}
     out["adc"] = real_noise_share(1 / 12, wf.FS_ADC, a * a)
 
-    # stage outputs are 16 bit at 8 x the adc scale
-    out["fe_stage1"] = real_noise_share(1 / 12, wf.FS_ADC / 2, sample ** 2)
-    out["fe_stage2"] = real_noise_share(1 / 12, wf.FS_ADC / 4, sample ** 2)
+    # rounding inside the allpass sections, worst over the stage plans
+    front = fe.noise_shares(level_dbfs)
+    out["fe_stage1"] = front[1]
+    out["fe_stage2"] = front[2]
 
     # mixer spurs below -100 dBc
     out["nco_mixer"] = 1e-10

@@ -9,6 +9,8 @@ from scipy import signal
 
 from . import case as cases
 from . import check
+from . import ddc
+from . import fe
 from . import eq
 from . import fft
 from . import float_rx
@@ -163,6 +165,157 @@ def float_checks():
         verdict(f"float_integer_offset_{carrier['cfo_spacings']:+.0f}", ok, f"q' {shift}")
 
 
+def ddc_filter_checks():
+    rate = 76.8e6
+    edge = 7.275e6
+    for name, taps, fir_rate, stop, attenuation, gain in (
+            ("hb1", ddc.HB1, rate, 31.125e6, 90.2, 1 << ddc.HB1_FRAC),
+            ("hb2", ddc.HB2, rate / 2, 11.925e6, 87.1, 318388)):
+        h = np.array(taps)
+        middle = len(h) // 2
+        zeros = [h[k] == 0 for k in range(len(h)) if (k - middle) % 2 == 0 and k != middle]
+        verdict(f"ddc_{name}_halfband_form", np.array_equal(h, h[::-1]) and all(zeros) and h.sum() == gain)
+        freqs, resp = signal.freqz(h / h.sum(), worN=1 << 16, fs=fir_rate)
+        stop_db = -20 * np.log10(np.max(np.abs(resp[freqs >= stop])))
+        pass_dev = np.max(np.abs(np.abs(resp[freqs <= edge]) - 1))
+        own = ddc.response(h, freqs, fir_rate)
+        print(f"MEASURED ddc_{name}_stopband_db {stop_db:.2f}")
+        print(f"MEASURED ddc_{name}_passband_ripple {pass_dev:.1e}")
+        verdict(f"ddc_{name}_stopband", stop_db >= attenuation - 0.05)
+
+        # the passband error of a halfband mirrors its stopband, plus the error of the rounded center tap
+        center = abs(2 * h[middle] - h.sum()) / h.sum()
+        verdict(f"ddc_{name}_ripple", pass_dev <= 10 ** (-stop_db / 20) + center + 1e-7)
+        verdict(f"ddc_{name}_response_vs_scipy", np.max(np.abs(own - resp)) < 1e-9)
+    verdict("ddc_hb2_cordic_gain", abs(318388 / (2 / ddc.CORDIC_GAIN * 2 ** ddc.HB2_FRAC) - 1) < 7e-5)
+    angles = [round(np.arctan(2.0 ** -i) / (2 * np.pi) * 2 ** 24) for i in range(18)]
+    verdict("ddc_cordic_angles", angles == ddc.ATAN)
+
+
+def ddc_mixer_checks():
+    # grid-aligned full-scale tone, so every error bin is a spur
+    length = 4096
+    n = np.arange(length)
+    x = np.round(32767 * np.cos(2 * np.pi * 611 * n / length)).astype(np.int64)
+    word = np.full(length, 1437 * (1 << 32) // length)
+    p = ddc.phases(word, np.zeros(length, bool))
+    w_re, w_im, overflow = ddc.cordic(x, p)
+    ideal = ddc.CORDIC_GAIN * 16 * x * np.exp(-2j * np.pi * (p >> 8) / 2 ** 24)
+    error = np.abs(np.fft.fft(w_re + 1j * w_im - ideal)) ** 2
+    carrier_power = np.max(np.abs(np.fft.fft(ideal)) ** 2)
+    spur = 10 * np.log10(np.max(error) / carrier_power)
+    print(f"MEASURED ddc_mixer_worst_spur_dbc {spur:.1f}")
+    verdict("ddc_mixer_spur", spur < -100 and not overflow)
+
+    # halfband chain against scipy's polyphase decimator, slot 3 decimates on phase 0
+    rng = np.random.default_rng(6)
+    x = rng.integers(-12000, 12000, length)
+    word = np.full(length, 0x2345_6789)
+    y2_re, y2_im, _ = ddc.carrier(x, word, np.zeros(length, bool), np.zeros(length, bool), 3)
+    p = ddc.phases(word, np.zeros(length, bool))
+    w_re, w_im, _ = ddc.cordic(x, p)
+    y1 = signal.upfirdn(ddc.HB1, (w_re + 1j * w_im).astype(complex), down=2)[:length // 2] / 2 ** 18
+    y2 = signal.upfirdn(ddc.HB2, y1, down=2)[:length // 4] / 2 ** 20
+    deviation = np.max(np.abs(y2_re[0::4] + 1j * y2_im[0::4] - y2))
+    print(f"MEASURED ddc_halfbands_vs_upfirdn_lsb {deviation:.3f}")
+    verdict("ddc_halfbands_vs_upfirdn", deviation < 1.0)
+
+
+def ddc_tone_checks():
+    # carrier, nco step, tone and interferer after mixing, in bins of an 8,192-point input grid
+    length = 2048
+    grid = 76.8e6 / (4 * length)
+    plans = ((1500, 200, 1600), (2500, -300, -3627), (1100, 700, 1700), (3000, -650, 3700))
+    cycles = 300 + 4 * length
+    n = np.arange(cycles)
+    shape = (cycles, 4)
+    valid, ok = np.ones(shape, np.int64), np.ones(shape, np.int64)
+    invert, restart = np.zeros(shape, np.int64), np.zeros(shape, np.int64)
+    word, data = np.zeros(shape, np.int64), np.zeros(shape, np.int64)
+    for c, (step, tone, interferer) in enumerate(plans):
+        word[:, c] = step << 19
+        data[:, c] = np.round(9600 * np.cos(2 * np.pi * (step + tone) * n / (4 * length) + c)
+                              + 9600 * np.cos(2 * np.pi * (step + interferer) * n / (4 * length)))
+    invert[:, 2] = 1
+    out_valid, _, out_re, out_im, overflow = ddc.run(valid, data, ok, invert, word, restart)
+    freqs = np.fft.fftfreq(length, 4 / 76.8e6)
+    worst_gain = worst_alias = -999.0
+    placed = True
+    for c, (step, tone, interferer) in enumerate(plans):
+        picks = np.arange(300 + c, 300 + c + 4 * length, 4)
+        placed &= bool(np.all(out_valid[picks]))
+        spectrum = np.fft.fft(out_re[picks] + 1j * out_im[picks]) / length
+        power = np.abs(spectrum) ** 2
+        want = (-tone if c == 2 else tone) % length
+        placed &= int(np.argmax(power)) == want
+        worst_gain = max(worst_gain, abs(20 * np.log10(np.abs(spectrum[want]) / 9600)))
+        band = np.abs(freqs) <= 7.275e6
+        band[want] = False
+        worst_alias = max(worst_alias, 10 * np.log10(np.max(power[band]) / 9600 ** 2))
+    print(f"MEASURED ddc_model_gain_error_db {worst_gain:.4f}")
+    print(f"MEASURED ddc_model_worst_inband_dbc {worst_alias:.1f}")
+    verdict("ddc_model_tone_placement", placed and not overflow, f"grid {grid:.0f} Hz")
+    verdict("ddc_model_gain", worst_gain < 0.01)
+    verdict("ddc_model_alias", worst_alias <= -74)
+
+
+def fe_checks():
+    halfband = [[c / 2 ** fe.COEF_BITS for c in b] for b in fe.HALFBAND]
+    fourthband = [[c / 2 ** fe.COEF_BITS for c in b] for b in fe.FOURTHBAND]
+    for name, kind, branches in (("lowpass", fe.LOWPASS, halfband), ("highpass", fe.HIGHPASS, halfband),
+                                 ("bandpass", fe.BANDPASS, fourthband)):
+        attenuation = fe.alias_attenuation(kind, branches)
+        print(f"MEASURED fe_{name}_alias_attenuation_db {attenuation:.2f}")
+        verdict(f"fe_{name}_alias", attenuation >= 74)
+
+    # branch-rate structures against scipy.signal.lfilter at the input rate
+    rng = np.random.default_rng(7)
+    x = rng.standard_normal(4000)
+    worst = max(np.max(np.abs(fe.direct_decimator(x, kind, branches) - fe.polyphase_decimator(x, kind, branches)))
+                for kind, branches in ((fe.LOWPASS, halfband), (fe.HIGHPASS, halfband), (fe.BANDPASS, fourthband)))
+    verdict("fe_polyphase_vs_lfilter", worst < 1e-9, f"max {worst:.1e}")
+
+    # look-ahead and serial sections agree without quantization
+    from fractions import Fraction
+    a = Fraction(fe.HALFBAND[1][2], 2 ** fe.COEF_BITS)
+    samples = [Fraction(int(v)) for v in rng.integers(-1000, 1000, 60)]
+    serial, ahead = [], []
+    x1 = x2 = y1 = y2 = Fraction(0)
+    for sample in samples:
+        serial.append(a * sample + x1 - a * (serial[-1] if serial else 0))
+        ahead.append(a * sample + (1 - a * a) * x1 - a * x2 + a * a * y2)
+        x1, x2, y1, y2 = sample, x1, ahead[-1], y1
+    verdict("fe_lookahead_exact", serial == ahead)
+
+    # bit-exact chain against double precision with the same coefficients
+    clocks = 3000
+    n = np.arange(4 * clocks)
+    adc = np.clip(np.round(900 * np.cos(2 * np.pi * 0.0731 * n) + 200 * rng.standard_normal(n.size)), -2048, 2047)
+    first = fe.stage1(adc.reshape(clocks, 4).astype(np.int64))
+    deviation = 0.0
+    for kind1 in (fe.LOWPASS, fe.BANDPASS, fe.HIGHPASS):
+        reference1 = fe.direct_decimator(64 * adc, kind1, fourthband if kind1 == fe.BANDPASS else halfband)
+        deviation = max(deviation, np.max(np.abs(np.array(first[kind1]) - reference1)[200:]) / 8)
+        z = np.array(fe.stage2(first[kind1], fe.BANDPASS))
+        reference2 = fe.direct_decimator(np.array(first[kind1]) / 8, fe.BANDPASS, fourthband)
+        deviation = max(deviation, np.max(np.abs(z - reference2)[200:]))
+    print(f"MEASURED fe_model_vs_double_lsb {deviation:.2f}")
+    verdict("fe_model_vs_double", deviation < 2)
+
+    # centers without a plan, against the table of the front-end page
+    table = [(0.0, 7.275), (27.489, 29.700), (47.101, 49.313), (65.889, 68.100), (85.501, 87.713),
+             (104.289, 106.500), (123.901, 126.113), (146.326, 153.6)]
+    found = fe.gaps()
+    close = len(found) == len(table) and all(abs(f[0] - t[0]) < 2e-3 and abs(f[1] - t[1]) < 2e-3
+                                             for f, t in zip(found, table))
+    verdict("fe_plan_gaps", close, " ".join(f"{low:.4f}-{high:.4f}" for low, high in found))
+
+    shares = fe.noise_shares()
+    for stage, share in shares.items():
+        print(f"MEASURED fe_stage{stage}_rounding_share_db {10 * np.log10(share):.1f}")
+    verdict("fe_rounding_shares", max(shares.values()) <= 10 ** -5.5)
+
+
 def main():
     with tempfile.TemporaryDirectory(dir=os.environ.get("IW_MODEL_BUILD")) as work:
         waveform_checks()
@@ -170,6 +323,10 @@ def main():
         eq_checks()
         checker_checks(work)
         float_checks()
+        ddc_filter_checks()
+        ddc_mixer_checks()
+        ddc_tone_checks()
+        fe_checks()
     failed = results.count(False)
     print(f"{len(results) - failed} passed, {failed} failed")
     return 1 if failed else 0
