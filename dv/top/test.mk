@@ -1,0 +1,74 @@
+TOP_BUILD := $(BUILD)/top
+TOP_SIM := $(TOP_BUILD)/obj/Viw_top_tb
+TOP_RUN := $(IW_ROOT)/dv/top/run_case.sh
+export TOP_BUILD TOP_SIM
+
+# frame count of the aligned four-carrier run in CI; the specification's 64 frames run separately
+ALIGNED_FRAMES ?= 8
+
+TOP_TB_SRC := $(wildcard $(IW_ROOT)/dv/top/*.sv $(IW_ROOT)/dv/top/*.svh $(IW_ROOT)/dv/top/*.f) \
+  $(IW_ROOT)/dv/csr/iw_regs_pkg.sv
+TOP_RTL_SRC := $(shell find $(IW_ROOT)/rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+
+TOP_VERILATOR_FLAGS := --binary --timing --assert --timescale 1ns/1ps \
+  --x-assign unique --x-initial unique -Wno-fatal -O3 \
+  -CFLAGS -O2 -j 8 --build-jobs 8
+
+TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-random-stall \
+  test-top-reset test-top-regs test-top-retune test-top-overflow test-top-restart \
+  test-top-offsets test-top-offsets-fractional test-top-sco test-top-slip-on-r
+
+.PHONY: top-sim test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-64-frames \
+  test-top-random-stall \
+  test-top-reset test-top-regs test-top-retune test-top-overflow test-top-restart \
+  test-top-offsets test-top-offsets-fractional test-top-sco test-top-slip-on-r
+
+top-sim: $(TOP_SIM)
+
+$(TOP_SIM): $(TOP_TB_SRC) $(TOP_RTL_SRC)
+	mkdir -p $(TOP_BUILD)
+	$(VERILATOR) $(TOP_VERILATOR_FLAGS) -f $(IW_ROOT)/dv/top/iw_top_tb.f --top-module iw_top_tb \
+	  -Mdir $(TOP_BUILD)/obj -o Viw_top_tb > $(TOP_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(TOP_BUILD)/build.log; echo "RESULT top-sim FAIL build"; exit 1; }
+
+test-top-one-carrier: $(TOP_SIM) pyenv
+	$(TOP_RUN) one-carrier top_one_carrier stream yes
+
+test-top-snr30: $(TOP_SIM) pyenv
+	$(TOP_RUN) snr30 top_one_carrier_snr30 stream yes
+
+test-top-four-aligned: $(TOP_SIM) pyenv
+	FRAMES=$(ALIGNED_FRAMES) $(TOP_RUN) four-aligned top_four_carriers_aligned stream yes
+
+test-top-64-frames: $(TOP_SIM) pyenv
+	FRAMES=64 $(TOP_RUN) 64-frames top_four_carriers_aligned stream yes
+
+test-top-random-stall: $(TOP_SIM) pyenv
+	FRAMES=4 $(TOP_RUN) random-stall top_four_carriers_aligned stream yes +stall=random
+
+test-top-overflow: $(TOP_SIM) pyenv
+	$(TOP_RUN) overflow top_overflow stream yes
+
+test-top-retune: $(TOP_SIM) pyenv
+	$(TOP_RUN) retune top_retune stream yes
+
+test-top-offsets: $(TOP_SIM) pyenv
+	$(TOP_RUN) offsets top_offsets stream yes
+
+test-top-offsets-fractional: $(TOP_SIM) pyenv
+	$(TOP_RUN) offsets-fractional top_offsets_fractional stream yes
+
+test-top-sco: $(TOP_SIM) pyenv
+	$(TOP_RUN) sco top_sco stream yes
+
+test-top-slip-on-r: $(TOP_SIM) pyenv
+	$(TOP_RUN) slip-on-r top_slip_on_r stream yes
+
+test-top-reset: $(TOP_SIM) pyenv
+	FRAMES=5 $(TOP_RUN) reset top_one_carrier reset no
+
+test-top-restart: $(TOP_SIM) pyenv
+	FRAMES=8 $(TOP_RUN) restart top_four_carriers_aligned restart no +stall=none
+
+test-top-regs: $(TOP_SIM)
+	$(TOP_RUN) regs none regs no
