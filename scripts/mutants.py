@@ -128,7 +128,11 @@ def run_one(root, row, timeout):
         lines = handle.readlines()
     index = int(row["line"]) - 1
     if index >= len(lines) or row["old"] not in lines[index]:
-        return False, f"{row['id']} line gone: {row['file']}:{row['line']}"
+        # the line may have moved since the draw; the nearest match within 40 lines is taken
+        matches = [i for i, text in enumerate(lines) if row["old"] in text and abs(i - index) <= 40]
+        if not matches:
+            return False, f"{row['id']} line gone: {row['file']}:{row['line']}"
+        index = min(matches, key=lambda i: abs(i - index))
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(path, "w", encoding="utf-8") as handle:
         handle.writelines(lines)
