@@ -1,0 +1,429 @@
+Front end (iw_fe)
+=================
+
+iw_fe takes the real ADC stream at 307.2 Msps and gives each carrier a real
+stream at 76.8 Msps in which the carrier lies alias-free, together with the
+stage plan that iw_ddc needs to bring it to baseband. Every carrier passes two
+decimate-by-two stages, each a lowpass halfband, a highpass halfband or the
+down-converting bandpass of the stepwise decimation method (Renfors and
+Kupiainen, "Versatile building blocks for multirate processing of bandpass
+signals", sections 2 to 4). Stage 1 sees the same input for every carrier and
+is built once. Its three outputs (lowpass, bandpass, highpass) run at
+153.6 Msps, two samples per clock. Stage 2 is built per carrier, selects one
+stage-1 output and delivers one sample per clock. A planner per carrier chooses
+both stages from the programmed center frequency.
+
+Every filter is built from first-order allpass sections, three per polyphase
+branch. The coefficients are designed and quantized by
+``scripts/gen_filters.py``, which writes ``rtl/fe/iw_fe_coef_pkg.sv``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - clk_i
+     - in
+     - logic
+     - 76.8 MHz clock
+   * - rst_ni
+     - in
+     - logic
+     - asynchronous reset, active low, released synchronously
+   * - adc_data_i
+     - in
+     - logic [3:0][11:0]
+     - four signed ADC samples per clock, lane 0 the oldest
+   * - cfg_i
+     - in
+     - carrier_cfg_t [3:0]
+     - applied configuration, enable and center_freq are used
+   * - restart_i
+     - in
+     - logic [3:0]
+     - one-clock restart pulse per carrier
+   * - valid_o
+     - out
+     - logic [3:0]
+     - carrier c has a settled stage-2 sample on data_o[c]
+   * - data_o
+     - out
+     - logic [3:0][15:0]
+     - stage-2 output, signed, 8 x the ADC value at unity passband gain
+   * - plan_o
+     - out
+     - fe_plan_t [3:0]
+     - stage plan of each carrier
+
+Sample numbering
+----------------
+
+Clock k is the k-th rising edge of clk_i at which rst_ni is high, starting with
+k = 0. The ADC samples taken at clock k are x[4k + l] for lane l. All samples
+before x[0] count as zero, and every register of iw_fe is zero after reset.
+Sample values are held as integers in units of 1/64 ADC LSB, so a stage-1
+input is X[n] = 64 x[n].
+
+Arithmetic
+----------
+
+Three operators are used. For an integer p and a shift s:
+
+* trunc(p, s) divides p by 2^s and truncates toward zero (magnitude
+  truncation), so trunc(-5, 1) = -2.
+* round(p, s) = floor((p + 2^(s-1)) / 2^s), rounding to nearest with ties
+  toward plus infinity.
+* sat(v, w) clamps v to the signed w-bit range.
+
+Quantizers inside a recursion are always trunc, because it makes the
+magnitude of the state fall strictly under zero input, so no limit cycle can
+exist. Every other narrowing uses round. Every sum is computed exactly before
+it is quantized.
+
+Allpass sections
+----------------
+
+All sections realize A(z) = (a + z^-1) / (1 + a z^-1) at the rate of their
+branch, with a = C / 2^14 for the integer coefficient C of the table below.
+Section words are 20-bit signed values in 1/64 ADC LSB (six fraction bits).
+Within a branch the three sections are cascaded in table order, section 0
+first.
+
+The serial section computes one output per sample:
+
+.. code-block:: text
+
+   y[n] = sat(trunc(C X[n] + 2^14 X[n-1] - C y[n-1], 14), 20)
+
+The look-ahead section is used where a branch runs at two samples per clock.
+The recursion is unfolded once, so each loop spans two samples:
+
+.. code-block:: text
+
+   v[n] = 2^14 C X[n] + (2^28 - C^2) X[n-1] - 2^14 C X[n-2]
+   y[n] = sat(trunc(v[n] + C^2 y[n-2], 28), 20)
+
+Its terms C^2, 2^28 - C^2 and 2^14 C are the exact products of the quantized
+coefficient and are formed in the RTL from C itself. With unlimited word
+length it has exactly the transfer function of the serial section. Sample n
+and sample n + 1 arrive in the same clock, so the even and odd samples form
+two independent loops, each holding one constant multiply by C^2 and one add.
+v[n] is computed in the pipeline stage before the loop.
+
+Every constant multiply is a sum of shifted copies of its input, one per
+nonzero digit of the constant in canonic signed-digit form. The digits
+follow from the integers below and are printed by ``gen_filters.py --rst``.
+
+Coefficients
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Filter
+     - Branch
+     - Section 0
+     - Section 1
+     - Section 2
+   * - halfband
+     - 0
+     - 1019
+     - 6904
+     - 12772
+   * - halfband
+     - 1
+     - 3634
+     - 10051
+     - 15181
+   * - fourth-band
+     - 0
+     - 274
+     - 4721
+     - 11674
+   * - fourth-band
+     - 1
+     - 835
+     - 6424
+     - 13468
+   * - fourth-band
+     - 2
+     - 1754
+     - 8273
+     - 14799
+   * - fourth-band
+     - 3
+     - 3154
+     - 10013
+     - 15776
+
+The halfband is H(z) = (A0(z^2) + z^-1 A1(z^2)) / 2 with the complementary
+highpass (A0(z^2) - z^-1 A1(z^2)) / 2. The fourth-band prototype is
+H(z) = (A0(z^4) + z^-1 A1(z^4) + z^-2 A2(z^4) + z^-3 A3(z^4)) / 4, and the
+bandpass is this filter translated by replacing z^-1 with jz^-1.
+
+Stage 1
+-------
+
+Halfband. The even input samples feed branch 0 and the odd ones branch 1,
+with e[m] = X[2m] and o[m] = X[2m-1], both through look-ahead sections. With
+p0 and p1 the branch outputs:
+
+.. code-block:: text
+
+   lowpass   L[m] = sat(round(p0[m] + p1[m], 1), 20)
+   highpass  H[m] = sat(round(p0[m] - p1[m], 1), 20)
+
+Bandpass. The four branches run at one sample per clock through serial
+sections. Their inputs are taken straight from the lanes:
+s0[q] = X[4q], s1[q] = X[4q+1], s2[q] = X[4q-2] and s3[q] = X[4q-1]. With g0
+to g3 the branch outputs:
+
+.. code-block:: text
+
+   P[2q]   = sat(round((-1)^q (g0[q] - g2[q]), 1), 20)
+   P[2q+1] = sat(round((-1)^q (g1[q] - g3[q]), 1), 20)
+
+The sign (-1)^q is the 1, 0, -1, 0 mixing sequence of the quarter-rate
+structure. Only real arithmetic is used. A real tone at f in the bandpass
+passband appears at f - F/8 with unity gain, where F is the stage input rate.
+
+Samples m = 2k and m = 2k + 1 of all three outputs depend on ADC clocks up to
+k and are produced together.
+
+Stage 2
+-------
+
+Each carrier selects one stage-1 output U, the one named by its plan
+(stage1). Stage 2 uses the same filters and the same coefficients at half
+the rate, all through serial sections, and scales the result to the 16-bit
+output with three fraction bits:
+
+.. code-block:: text
+
+   lowpass   z[r] = sat(round(p0[r] + p1[r], 4), 16)    p0 from U[2r], p1 from U[2r-1]
+   highpass  z[r] = sat(round(p0[r] - p1[r], 4), 16)
+   bandpass  z[2q]   = sat(round((-1)^q (g0[q] - g2[q]), 4), 16)
+             z[2q+1] = sat(round((-1)^q (g1[q] - g3[q]), 4), 16)
+
+with s0[q] = U[4q], s1[q] = U[4q+1], s2[q] = U[4q-2] and s3[q] = U[4q-1]
+for the bandpass. The indices m of U and q count from reset, so the
+bandpass sign does not depend on when the carrier was restarted.
+
+Word widths
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Width
+     - Fraction bits
+     - Note
+   * - ADC input
+     - 12
+     - 0
+     - signed
+   * - section input and output, stage-1 outputs
+     - 20
+     - 6
+     - saturated, four times ADC full scale
+   * - serial section sum
+     - 36
+     - 20
+     - exact
+   * - look-ahead section sum
+     - 50
+     - 34
+     - exact
+   * - coefficient C
+     - 15
+     - 14
+     - unsigned, below 1
+   * - data_o
+     - 16
+     - 3
+     - saturated, 8 x ADC value
+
+Latency, restart and settling
+-----------------------------
+
+The timing below is given in clocks as numbered above, so a value "in clock
+k" is the one sampled at rising edge k.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - stage-2 output z[r] on data_o[c]
+     - clock r + 21, for every plan
+   * - new plan on plan_o[c] after a restart in clock t
+     - clock t + 4
+   * - first clock of valid_o[c] after a restart in clock t
+     - clock t + 517, if the plan is ok
+   * - stage-2 input after a restart in clock t
+     - U[m] for m >= 2 (t - 4), earlier samples read as zero
+
+restart_i[c] clears every register of carrier c's stage 2, and stage 1 never
+stops. The stage-2 input is held at zero until the new plan is loaded, so
+after a restart in clock t the carrier behaves as a stage 2 started from zero
+state whose input samples U[m] are zero for m < 2 (t - 4). Note that this
+boundary lies before the restart because the stage-1 samples already in
+flight are used. valid_o[c] is low from clock t + 1 and rises in clock
+t + 517 when the plan is ok. It stays low while the plan is not ok. data_o[c]
+is zero while valid_o[c] is low.
+
+Planner
+-------
+
+Frequencies are handled in units of 307.2 MHz / 2^32, the unit of
+center_freq. The stage input rate is F1 = 2^32 at stage 1 and F2 = 2^31 at
+stage 2. The carrier half-bandwidth with offset margin is
+BW = 101,711,872 (7.275 MHz). The design edges are fp1 = 927 x 2^20 and
+d1 = 86 x 2^20 at stage 1, with fp2 = fp1 / 2 and d2 = d1 / 2 at stage 2.
+
+At each stage s, with input frequency g (g = center_freq at stage 1), the
+first row whose condition holds is taken:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Filter
+     - Condition (inclusive)
+     - Output frequency
+   * - lowpass
+     - BW <= g <= fp_s - BW
+     - g
+   * - bandpass
+     - F_s/8 + d_s + BW <= g <= 3 F_s/8 - d_s - BW
+     - g - F_s/8
+   * - highpass
+     - F_s/2 - fp_s + BW <= g <= F_s/2 - BW
+     - F_s/2 - g, inverted
+
+If no row holds at either stage, the plan has error set and the carrier stays
+off. Otherwise ok is set, stage1 and stage2 name the filters, invert is set
+when exactly one stage is highpass, and nco_word is four times the output
+frequency of stage 2, which is the residual center frequency as a fraction of
+76.8 MHz times 2^32. A disabled carrier has ok and error low. Whenever ok is
+low, every other field of the plan is zero.
+
+The planner is recomputed only on restart_i[c], using cfg_i of that clock.
+After a restart in clock t, plan_o[c] is zero in clocks t + 1 to t + 3 and
+carries the new plan from clock t + 4 until the next restart. A second
+restart cancels a computation in flight. The planner is pipelined over three
+compare-and-subtract steps (stage 1, stage 2, output) with no divide.
+
+Design limits
+-------------
+
+Three sections per branch give 78 dB alias attenuation in double precision
+only with fp1 = 0.2263 F and d1 = 0.0210 F (gen_filters.py prints 78.67 dB
+for the halfband and 79.10 dB for the fourth-band filter, and 75.66 dB and
+77.77 dB after quantization). Any band narrower than fp - F/8 - d = 0.0803 F
+then fits one filter of a stage, which is less than the 0.1 F of the
+specification. Because the carrier band of 14.55 MHz is 9.47 percent of the
+stage-2 input rate, the centers below have no plan. The gaps follow from the
+filters, and no other choice at stage 1 avoids them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Center frequency without a plan (MHz)
+   * - below 7.275
+   * - 27.489 to 29.700
+   * - 47.101 to 49.313
+   * - 65.889 to 68.100
+   * - 85.501 to 87.713
+   * - 104.289 to 106.500
+   * - 123.901 to 126.113
+   * - above 146.326
+
+A stage-1 bandpass followed by a stage-2 halfband has two alias paths that
+land on the same output frequency: the image that taking the real part
+leaves in the bandpass, and the alias of the halfband. For a tone at t the
+two coincide for every t, so their levels add. Each path alone is at least
+75.7 dB down, but the sum reaches -72.8 dB for the bandpass and lowpass plan.
+
+Verification
+------------
+
+Proofs
+~~~~~~
+
+The proofs run under ``make formal`` at reduced widths. Each property is
+also checked as concurrent SVA at full width in the test-fe-sections
+testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Property
+     - Widths
+     - Depth
+   * - formal-fe-unfold
+     - the look-ahead section equals the serial form of the same quantized
+       recursion, one sample per step, from any common state
+     - 8-bit words, a = 7/8
+     - unbounded, 2-induction
+   * - formal-fe-unfold-bmc
+     - the same, from any common state
+     - 8-bit words, a = 7/8
+     - 24 clocks
+   * - formal-fe-exact
+     - with inputs scaled so that nothing rounds, the look-ahead section
+       equals the original serial allpass y[n] = a x[n] + x[n-1] - a y[n-1]
+     - 20-bit words, a = 5/8, inputs 4-bit values times 2^12
+     - 2 clocks (4 samples) from reset, bmc depth 5
+   * - formal-fe-decay
+     - from any state and with zero input, every register of the serial
+       section is zero after 30 clocks and of the look-ahead section after
+       18 clocks
+     - 8-bit words, a = 7/8
+     - bmc depth 32
+
+At full width the bounds follow from the magnitude of a. With 20-bit words
+the serial section with the largest coefficient (15776) is zero at most 360
+clocks after its input, and the look-ahead section (15181) after 100 clocks.
+
+Tests
+~~~~~
+
+Stimulus and expectations come from numpy and scipy.signal, the planner
+rules above and the bit-exact transaction model (dv/model/iwmodel/fe.py).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Check
+     - Result
+   * - test-fe-alias
+     - swept-tone alias attenuation of every stage choice, stage 1 at its
+       own output and stage 2 behind a stage-1 halfband, target 74 dB
+     - stage 1 LP 76.75, BP 77.14, HP 75.74 dB; stage 2 LP 77.11,
+       BP 77.90, HP 77.08 dB; pass
+   * - test-fe-alias-chain
+     - the same through the whole chain of eight plans, target 74 dB
+     - BP-LP 72.79 dB fails, BP-HP 74.00 dB, the other six 77.1 to
+       78.2 dB
+   * - test-fe-planner
+     - 406 restarts: every threshold and one word either side at both
+       stages, the lowpass/bandpass overlap edge, all nine stage
+       combinations, out-of-range words, a disabled carrier, a cancelled
+       computation, plan and valid timing
+     - pass
+   * - test-fe-model
+     - stage-1 outputs, data_o, valid_o and plan_o of four carriers with
+       retunes, an error plan and full-scale bursts, clock by clock
+       against the bit-exact model
+     - 55,279 samples equal; pass
+   * - test-fe-sections
+     - the three section properties as concurrent SVA at full width
+     - pass

@@ -1,0 +1,26 @@
+# look-ahead section against the serial form of the same quantized recursion,
+# from any common state, unbounded by 2-induction (bmc: 24 clocks)
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+prove: depth 2
+bmc: mode bmc
+bmc: depth 24
+timeout 300
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_fe_cmul.sv iw_fe_ap_lookahead.sv iw_fe_unfold_prove.sv --top iw_fe_unfold_prove
+prep -top iw_fe_unfold_prove
+async2sync
+
+[files]
+../../rtl/iw_assert.svh
+../../rtl/fe/iw_fe_cmul.sv
+../../rtl/fe/iw_fe_ap_lookahead.sv
+iw_fe_unfold_prove.sv

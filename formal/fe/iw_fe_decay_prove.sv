@@ -1,0 +1,60 @@
+module iw_fe_decay_prove #(
+    parameter int unsigned DataW = 8,
+    parameter int unsigned CoefFracW = 3,
+    parameter longint unsigned Coef = 64'd7,
+    // clocks of zero input after which every register is zero
+    parameter int unsigned SerialBound = 30,
+    parameter int unsigned LookaheadBound = 18
+) (
+    input logic clk_i
+);
+
+  logic                        rst_ni;
+  logic [      7:0]            clock_q = '0;
+  logic [DataW-1:0]            serial_out;
+  logic [      1:0][DataW-1:0] lookahead_out;
+
+  assign rst_ni = 1'b1;
+
+  // registers start anywhere, the input is zero from the first clock
+  iw_fe_ap_serial #(
+      .DataW    (DataW),
+      .CoefFracW(CoefFracW),
+      .Coef     (Coef)
+  ) u_serial (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (1'b0),
+      .enable_i(1'b1),
+      .data_i  ('0),
+      .data_o  (serial_out)
+  );
+
+  iw_fe_ap_lookahead #(
+      .DataW    (DataW),
+      .CoefFracW(CoefFracW),
+      .Coef     (Coef)
+  ) u_lookahead (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i('0),
+      .data_o(lookahead_out)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (clock_q != '1) clock_q <= clock_q + 8'd1;
+  end
+
+  always_comb begin
+    if (clock_q >= 8'(SerialBound)) begin
+      assert (serial_out == '0);
+      assert (u_serial.input_q == '0 && u_serial.feed_q == '0 && u_serial.output_q == '0);
+    end
+    if (clock_q >= 8'(LookaheadBound)) begin
+      assert (lookahead_out == '0);
+      assert (u_lookahead.previous_q == '0 && u_lookahead.feed_q == '0
+              && u_lookahead.output_q == '0);
+    end
+  end
+
+endmodule

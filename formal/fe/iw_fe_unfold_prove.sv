@@ -1,0 +1,95 @@
+module iw_fe_unfold_prove #(
+    parameter int unsigned DataW = 8,
+    parameter int unsigned CoefFracW = 3,
+    parameter longint unsigned Coef = 64'd7
+) (
+    input logic                  clk_i,
+    input logic [1:0][DataW-1:0] data_i
+);
+
+  localparam int unsigned ShiftW = 2 * CoefFracW;
+  localparam int unsigned SumW = DataW + ShiftW + 2;
+  localparam logic signed [SumW-1:0] CoefShifted = SumW'(Coef << CoefFracW);
+  localparam logic signed [SumW-1:0] CoefSquare = SumW'(Coef * Coef);
+  localparam logic signed [SumW-1:0] Complement = SumW'((64'd1 << ShiftW) - Coef * Coef);
+  localparam logic signed [SumW-1:0] MaxValue = SumW'((64'sd1 <<< (DataW - 1)) - 1);
+  localparam logic signed [SumW-1:0] MinValue = -SumW'(64'sd1 <<< (DataW - 1));
+
+  typedef logic [1:0][DataW-1:0] pair_t;
+  typedef logic signed [SumW-1:0] sum_t;
+
+  logic rst_ni;
+
+  assign rst_ni = 1'b1;
+
+  pair_t section_out;
+
+  iw_fe_ap_lookahead #(
+      .DataW    (DataW),
+      .CoefFracW(CoefFracW),
+      .Coef     (Coef)
+  ) u_dut (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(data_i),
+      .data_o(section_out)
+  );
+
+  function automatic sum_t ext(logic [DataW-1:0] value);
+    return SumW'(signed'(value));
+  endfunction
+
+  function automatic sum_t feed(logic [DataW-1:0] now, logic [DataW-1:0] last,
+                                logic [DataW-1:0] oldest);
+    return CoefShifted * ext(now) + Complement * ext(last) - CoefShifted * ext(oldest);
+  endfunction
+
+  // one output of the quantized recursion
+  function automatic logic [DataW-1:0] step(sum_t feed_value, logic [DataW-1:0] older);
+    sum_t sum;
+    sum_t truncated;
+    sum = feed_value + CoefSquare * ext(older);
+    truncated = sum >>> ShiftW;
+    if (sum < 0 && sum[ShiftW-1:0] != '0) truncated = truncated + SumW'(1);
+    if (truncated > MaxValue) return MaxValue[DataW-1:0];
+    if (truncated < MinValue) return MinValue[DataW-1:0];
+    return truncated[DataW-1:0];
+  endfunction
+
+  // serial form: samples x[2k], x[2k+1] wait in pending, x[2k-2], x[2k-1] in history
+  pair_t history_q;
+  pair_t pending_q;
+  pair_t output_q;
+  pair_t output_d;
+  logic  first_q = 1'b1;
+
+  always_comb begin
+    output_d[0] = step(feed(pending_q[0], history_q[1], history_q[0]), output_q[0]);
+    output_d[1] = step(feed(pending_q[1], pending_q[0], history_q[1]), output_q[1]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    history_q <= pending_q;
+    pending_q <= data_i;
+    output_q  <= output_d;
+    first_q   <= 1'b0;
+  end
+
+  // any common starting state
+  always_comb begin
+    if (first_q) begin
+      assume (u_dut.previous_q == pending_q);
+      assume (u_dut.feed_q[0] == feed(pending_q[0], history_q[1], history_q[0]));
+      assume (u_dut.feed_q[1] == feed(pending_q[1], pending_q[0], history_q[1]));
+      assume (u_dut.output_q == output_q);
+    end
+  end
+
+  always_comb begin
+    assert (section_out == output_q);
+    assert (u_dut.previous_q == pending_q);
+    assert (u_dut.feed_q[0] == feed(pending_q[0], history_q[1], history_q[0]));
+    assert (u_dut.feed_q[1] == feed(pending_q[1], pending_q[0], history_q[1]));
+  end
+
+endmodule
