@@ -55,7 +55,7 @@ clean:
 	rm -rf $(BUILD)
 
 # units whose share of the mutant table runs in CI
-MUTANT_UNITS ?= eq csr chest ddc sync fft
+MUTANT_UNITS ?= eq csr chest ddc sync fft fe
 
 mutants: pyenv
 	cd $(IW_ROOT) && $(PY) scripts/mutants.py run --jobs 4 $(MUTANT_UNITS)
