@@ -290,5 +290,10 @@ module iw_eq_buffer
   `IW_ASSERT_KNOWN(tvalid_known_a, m_axis_tvalid_o)
   `IW_PROVE(reserved_in_range_p, reserved_q <= FillW'(Depth))
   `IW_PROVE(out_no_overflow_p, out_count_q <= (OutPtrW + 1)'(OutDepth))
+  `IW_ASSERT(reserved_per_symbol_a,
+             32'(reserved_q) == NumActive * 32'(desc_count_q) - 32'(rd_idx_q))
+  `IW_ASSERT(desc_three_a, desc_count_q <= (DescPtrW + 1)'(3))
+  `IW_PROVE(reserved_per_symbol_p, 32'(reserved_q) == NumActive * 32'(desc_count_q) - 32'(rd_idx_q))
+  `IW_PROVE(desc_three_p, desc_count_q <= (DescPtrW + 1)'(3))
 
 endmodule

@@ -1,0 +1,32 @@
+[tasks]
+v0
+v1
+v2
+v3
+
+[options]
+mode bmc
+depth 48
+timeout 300
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+v0: read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_pkg.sv iw_chest_tables_pkg.sv iw_chest_pkg.sv iw_chest_write.sv iw_chest_write_miter.sv --top iw_chest_write_miter -G Victim=0
+v1: read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_pkg.sv iw_chest_tables_pkg.sv iw_chest_pkg.sv iw_chest_write.sv iw_chest_write_miter.sv --top iw_chest_write_miter -G Victim=1
+v2: read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_pkg.sv iw_chest_tables_pkg.sv iw_chest_pkg.sv iw_chest_write.sv iw_chest_write_miter.sv --top iw_chest_write_miter -G Victim=2
+v3: read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_pkg.sv iw_chest_tables_pkg.sv iw_chest_pkg.sv iw_chest_write.sv iw_chest_write_miter.sv --top iw_chest_write_miter -G Victim=3
+prep -top iw_chest_write_miter
+memory_map
+opt_clean
+async2sync
+setundef -zero -init
+
+[files]
+../../rtl/iw_assert.svh
+../../rtl/iw_pkg.sv
+../../rtl/chest/iw_chest_tables_pkg.sv
+../../rtl/chest/iw_chest_pkg.sv
+../../rtl/chest/iw_chest_write.sv
+iw_chest_write_miter.sv

@@ -1,0 +1,167 @@
+module iw_csr_carrier_prove
+  import iw_pkg::*;
+(
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic         [         7:0] offset_i,
+    input logic                        write_i,
+    input logic         [ApbDataW-1:0] wdata_i,
+    input logic         [ApbDataW-1:0] wmask_i,
+    input fe_plan_t                    plan_i,
+    input sync_status_t                sync_status_i,
+    input logic         [  NoiseW-1:0] noise_var_i,
+    input carrier_evt_t                events_i
+);
+
+  `include "iw_assert.svh"
+
+  localparam int unsigned SinceW = 14;
+  localparam logic [SinceW-1:0] Spacing = SinceW'(ClocksPerSymbol);
+  localparam logic [7:0] OffInFlight = 8'h38;
+  localparam int unsigned FlightW = 8;
+
+  // reset in the first clock only
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  assume property (@(posedge clk_i) rst_ni == started_q);
+
+  logic mapped;
+  logic read_only;
+  logic [ApbDataW-1:0] rdata;
+  carrier_cfg_t cfg;
+  logic restart;
+  epoch_t epoch;
+  logic gap_set;
+  logic [5:0] cause;
+
+  iw_csr_carrier u_carrier (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .offset_i     (offset_i),
+      .write_i      (write_i),
+      .wdata_i      (wdata_i),
+      .wmask_i      (wmask_i),
+      .mapped_o     (mapped),
+      .read_only_o  (read_only),
+      .rdata_o      (rdata),
+      .cfg_o        (cfg),
+      .restart_o    (restart),
+      .epoch_o      (epoch),
+      .plan_i       (plan_i),
+      .sync_status_i(sync_status_i),
+      .noise_var_i  (noise_var_i),
+      .events_i     (events_i),
+      .gap_set_o    (gap_set),
+      .cause_o      (cause)
+  );
+
+  // clocks since the last restart, saturating
+  logic [SinceW-1:0] since_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q <= Spacing;
+    end else if (restart) begin
+      since_q <= SinceW'(1);
+    end else if (since_q != Spacing) begin
+      since_q <= since_q + 1'b1;
+    end
+  end
+
+  // age of the oldest restart request not yet served
+  logic [SinceW-1:0] wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else if (restart) begin
+      wait_q <= SinceW'(events_i.restart_req);
+    end else if ((wait_q != '0) || events_i.restart_req) begin
+      wait_q <= (wait_q == '1) ? wait_q : wait_q + 1'b1;
+    end
+  end
+
+  // epoch and configuration move with a restart only
+  epoch_t epoch_q;
+  carrier_cfg_t cfg_q;
+
+  always_ff @(posedge clk_i) begin
+    epoch_q <= epoch;
+    cfg_q   <= cfg;
+  end
+
+  // in-flight model, events balanced as the stream rules give them
+  logic [FlightW:0] flight_q;
+  logic [FlightW+1:0] flight_next;
+  logic decrements;
+
+  assign decrements = events_i.out_admit || events_i.out_drop || events_i.fft_drop_data;
+  assign flight_next = (FlightW + 2)'(flight_q) + (FlightW + 2)'(events_i.data_start)
+      - (FlightW + 2)'(events_i.out_admit) - (FlightW + 2)'(events_i.out_drop)
+      - (FlightW + 2)'(events_i.fft_drop_data);
+
+  assume property (@(posedge clk_i) !rst_ni || !flight_next[FlightW+1]);
+  assume property (@(posedge clk_i) !rst_ni || (flight_next <= (FlightW + 2)'(2 ** FlightW - 1)));
+  assume property (@(posedge clk_i) !rst_ni || !restart || !(events_i.data_start || decrements));
+
+  logic gap_expected_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+      gap_expected_q <= 1'b0;
+    end else begin
+      flight_q <= restart ? '0 : flight_next[FlightW:0];
+      gap_expected_q <= (restart && (flight_q != '0)) || events_i.fft_drop_data;
+    end
+  end
+
+  logic started_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_run_q <= 1'b0;
+    end else begin
+      started_run_q <= 1'b1;
+    end
+  end
+
+  // helper invariants that make the properties inductive
+  logic [SinceW:0] since_plus_holdoff;
+  logic [SinceW:0] wait_plus_holdoff;
+
+  assign since_plus_holdoff = (SinceW + 1)'(since_q) + (SinceW + 1)'(u_carrier.holdoff_q);
+  assign wait_plus_holdoff  = (SinceW + 1)'(wait_q) + (SinceW + 1)'(u_carrier.holdoff_q);
+
+  `IW_PROVE(since_range_p, since_q <= Spacing)
+  `IW_PROVE(holdoff_range_p, u_carrier.holdoff_q <= 13'(ClocksPerSymbol - 1))
+  `IW_PROVE(
+      holdoff_since_p,
+      restart || (u_carrier.holdoff_q == '0) || (since_plus_holdoff == (SinceW + 1)'(ClocksPerSymbol - 1)))
+  `IW_PROVE(holdoff_done_p, (u_carrier.holdoff_q != '0) || (since_q >= Spacing - 1'b1))
+  `IW_PROVE(wait_pending_p, (wait_q == '0) || restart || u_carrier.restart_pending_q)
+  `IW_PROVE(
+      wait_bound_p,
+      !u_carrier.restart_pending_q || (wait_plus_holdoff <= (SinceW + 1)'(ClocksPerSymbol - 1)))
+  `IW_PROVE(flight_match_p, (u_carrier.flight_q == flight_q[FlightW-1:0]) && !flight_q[FlightW])
+  `IW_PROVE(gap_match_p, u_carrier.gap_set_q == gap_expected_q)
+
+  `IW_ASSERT(restart_spacing_a, !restart || (since_q == Spacing))
+  `IW_ASSERT(restart_served_a, wait_q <= Spacing)
+  `IW_ASSERT(epoch_steps_a, !started_run_q || (epoch == epoch_q + epoch_t'(restart)))
+  `IW_ASSERT(cfg_held_a, !started_run_q || restart || (cfg == cfg_q))
+  `IW_ASSERT(flight_count_a, write_i || (offset_i != OffInFlight) || (rdata == ApbDataW'(flight_q)))
+  `IW_ASSERT(gap_set_a, gap_set == gap_expected_q)
+
+  `IW_PROVE(restart_spacing_p, !restart || (since_q == Spacing))
+  `IW_PROVE(restart_served_p, wait_q <= Spacing)
+  `IW_PROVE(epoch_steps_p, !started_run_q || (epoch == epoch_q + epoch_t'(restart)))
+  `IW_PROVE(cfg_held_p, !started_run_q || restart || (cfg == cfg_q))
+  `IW_PROVE(flight_count_p, write_i || (offset_i != OffInFlight) || (rdata == ApbDataW'(flight_q)))
+  `IW_PROVE(gap_set_p, gap_set == gap_expected_q)
+
+endmodule
