@@ -111,8 +111,15 @@ divider on normalized values:
    one.
 #. E' = E >> k, P' = P >>> k per component.
 #. T = (E' x det_threshold) >> 16.
-#. Sample n is eligible when n >= 1,023, E >= 65,536 and
-   4 (P'_re^2 + P'_im^2) >= T^2.
+#. Sample n is eligible when n >= 1,023, E >= 65,536, the older half holds
+   enough energy, 8 E_old >= 3 E_new, and 4 (P'_re^2 + P'_im^2) >= T^2.
+
+E_new is the energy of the newer 512 samples of E and E_old = E - E_new. When
+S follows silence, the older half holds less energy than the newer one while
+the plateau builds up, and the normalized metric would cross the threshold
+earlier than after data and pull the plateau center about 33 samples early.
+The balance condition makes the leading edge start where it starts after
+data, and it never binds when the two halves carry signal of equal power.
 
 A value of 0x6000 (t = 0.375) is recommended. Noise alone gives |P| / (E/2)
 near 0.044, and S at 3 dB SNR gives about 0.6 on the plateau.
@@ -131,6 +138,10 @@ one run:
   mid = first + ((last - first) >> 1).
 - A run is abandoned without a detection when n - first reaches 1,535. A
   constant tone would otherwise hold a run open forever.
+- A run that opens at n = 1,023, the first sample that can be eligible,
+  gives no detection, because its start was cut by the hold-off and its
+  center is late. A window that late makes R look like a shifted Zadoff-Chu
+  sequence, and the integer offset search would pass a wrong shift.
 
 The run also sums the normalized P' of its eligible samples (28 bits signed
 per component) for the fractional offset.
@@ -192,7 +203,7 @@ counter wraps at 256.
    * - data_index
      - m for data symbol D_m, 0 for S and R
    * - win_offset
-     - (cumulative slips << 8) + ((tau - K) >>> 16) at p = 112, modulo 2^16
+     - -((tau - K) >>> 16) at p = 112, modulo 2^16
    * - bin_shift
      - 0, set by iw_fft
    * - first, last
@@ -237,9 +248,11 @@ States
      - Action
    * - off
      - restart with cfg enable low or plan not ok
-     - nothing is produced
+     - nothing is produced; the carrier goes to search as soon as cfg enable
+       is set and the plan is ok, which after an apply is a few clocks after
+       the restart
    * - search
-     - restart with cfg enable and plan ok
+     - restart with cfg enable and plan ok, or from off as above
      - a detection pulses frame_detected and enters acquire
    * - acquire
      - detection
@@ -385,10 +398,18 @@ Timing loop
 The loop keeps tau, the delay of the signal behind the current window, and
 rho, the drift in samples per symbol, both in 32 bits with 24 fraction bits.
 
-- At p = 0 of every period, tau += rho. Then, if tau >= 0.5, the period is
-  1,153 samples (the window moves one sample later) and tau -= 1. If
-  tau < -0.5, the period is 1,151 samples and tau += 1. Either case pulses
-  slip_o and adds plus or minus one to the cumulative slips.
+- At p = 0 of every period the predicted delay tau + rho decides a window
+  step s, and then tau += rho - s. With w = floor(tau + rho + 0.5), s is
+  zero while -0.5 <= tau + rho < 0.5, plus or minus one (a slip) while
+  |w| < 4, and w clipped to plus or minus 96 otherwise. A positive s makes
+  the period 1,152 + s samples and moves the window s samples later. Any
+  non-zero step pulses slip_o.
+- The large steps remove the error that the first R measurement finds after
+  a detection in one period, instead of one sample per symbol. Sampling
+  drift alone never reaches four samples between two R measurements, so in
+  track only single slips occur. A step of up to 96 samples keeps the window
+  start (p = 112) inside the next period and the FFT load within its bound,
+  because a period of 1,056 samples is still 4,224 clocks.
 - At p = 112 of R, tau is saved as tau_R.
 - A measurement with from_ref low and delay d (8 fraction bits) gives
   err = -(d << 16), then rho += err >>> time_ki_shift and
@@ -404,8 +425,10 @@ changes the estimate and not the window, which moves only through the slips
 that follow.
 
 A period start and a measurement in the same clock are applied in that order.
-A slip moves the window and tau by the same sample, and iw_chest removes the
-slip from later measurements, so neither loop sees a step. Recommended shifts
+A step moves the window and tau by the same amount, win_offset follows it,
+and iw_chest removes it from later measurements, so neither loop sees a
+jump. win_offset is the negative of tau - K because tau is the delay of the
+signal behind the window, while win_offset counts the window's own delay. Recommended shifts
 are 2 for time_kp_shift and 6 for time_ki_shift.
 
 Status
@@ -472,8 +495,8 @@ part, the integer offset check passes and the total offset
        track, derotation within 1.31 LSB in magnitude
      - ``make sync_unit``
      - 8 of 8 carriers
-   * - 8 slips after an 8-sample R correction, on S and on R, without a
-       step of win_offset or of the loop status
+   * - window steps after an R correction, on S and on R, with win_offset
+       following every step and no jump of the loop status
      - ``make sync_unit``
      - passed
    * - at least 99 % detection at 3 dB SNR over 400 seeded trials, half of

@@ -35,7 +35,8 @@ module iw_sync
   carrier_t theta_carrier;
   logic signed [ThetaW-1:0] theta;
   rsearch_t search_result;
-  logic [NumCarriers-1:0] slip_late, slip_early, loop_clear, loop_track;
+  step_t [NumCarriers-1:0] step;
+  logic [NumCarriers-1:0] loop_clear, loop_track;
   loop_t [NumCarriers-1:0] freq;
   logic [NumCarriers-1:0][WinOffW-1:0] win_frac;
   logic [NumCarriers-1:0][15:0] rate;
@@ -87,8 +88,7 @@ module iw_sync
       .theta_carrier_i (theta_carrier),
       .theta_i         (theta),
       .search_i        (search_result),
-      .slip_late_i     (slip_late),
-      .slip_early_i    (slip_early),
+      .step_i          (step),
       .freq_i          (freq),
       .win_frac_i      (win_frac),
       .rate_i          (rate),
@@ -143,8 +143,7 @@ module iw_sync
       .period_i     (period),
       .ref_start_i  (ref_start),
       .ref_carrier_i(ref_carrier),
-      .slip_late_o  (slip_late),
-      .slip_early_o (slip_early),
+      .step_o       (step),
       .freq_o       (freq),
       .win_frac_o   (win_frac),
       .rate_o       (rate)

@@ -140,7 +140,7 @@ module iw_sync_corr
 
   corr_sample_t new_re, new_im, mid_re, mid_im, old_re, old_im;
   prod_t in_re, in_im, out_re, out_im;
-  power_t in_pow, out_pow;
+  power_t in_pow, mid_pow, out_pow;
 
   always_comb begin
     new_re  = narrow(s4_new_q.re);
@@ -154,6 +154,7 @@ module iw_sync_corr
     out_re  = prod_t'(mid_re * old_re) + prod_t'(mid_im * old_im);
     out_im  = prod_t'(mid_im * old_re) - prod_t'(mid_re * old_im);
     in_pow  = power_t'(new_re * new_re) + power_t'(new_im * new_im);
+    mid_pow = power_t'(mid_re * mid_re) + power_t'(mid_im * mid_im);
     out_pow = power_t'(old_re * old_re) + power_t'(old_im * old_im);
   end
 
@@ -167,9 +168,9 @@ module iw_sync_corr
 
   tail_t s5_q, s6_q;
   prod_t s5_in_re_q, s5_in_im_q, s5_out_re_q, s5_out_im_q;
-  power_t s5_in_pow_q, s5_out_pow_q;
+  power_t s5_in_pow_q, s5_mid_pow_q, s5_out_pow_q;
   logic signed [2*CorrSampleW+1:0] s6_dp_re_q, s6_dp_im_q;
-  logic signed [2*CorrSampleW:0] s6_de_q;
+  logic signed [2*CorrSampleW:0] s6_de_q, s6_de_new_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -191,15 +192,17 @@ module iw_sync_corr
     s5_out_re_q  <= out_re;
     s5_out_im_q  <= out_im;
     s5_in_pow_q  <= in_pow;
+    s5_mid_pow_q <= mid_pow;
     s5_out_pow_q <= out_pow;
     s6_dp_re_q   <= (2 * CorrSampleW + 2)'(s5_in_re_q) - (2 * CorrSampleW + 2)'(s5_out_re_q);
     s6_dp_im_q   <= (2 * CorrSampleW + 2)'(s5_in_im_q) - (2 * CorrSampleW + 2)'(s5_out_im_q);
     s6_de_q      <= $signed({1'b0, s5_in_pow_q}) - $signed({1'b0, s5_out_pow_q});
+    s6_de_new_q  <= $signed({1'b0, s5_in_pow_q}) - $signed({1'b0, s5_mid_pow_q});
   end
 
   // running sums
   logic signed [CorrW-1:0] sum_re_q[NumCarriers], sum_im_q[NumCarriers];
-  logic [EnergyW-1:0] energy_q[NumCarriers];
+  logic [EnergyW-1:0] energy_q[NumCarriers], energy_new_q[NumCarriers];
   logic s6_live;
 
   assign s6_live = s6_q.valid && (s6_q.epoch == epoch_i[s6_q.carrier]) && !restart_i[s6_q.carrier];
@@ -210,6 +213,7 @@ module iw_sync_corr
         sum_re_q[c] <= '0;
         sum_im_q[c] <= '0;
         energy_q[c] <= '0;
+        energy_new_q[c] <= '0;
       end
     end else begin
       for (int c = 0; c < NumCarriers; c++) begin
@@ -217,12 +221,14 @@ module iw_sync_corr
           sum_re_q[c] <= '0;
           sum_im_q[c] <= '0;
           energy_q[c] <= '0;
+          energy_new_q[c] <= '0;
         end
       end
       if (s6_live) begin
         sum_re_q[s6_q.carrier] <= sum_re_q[s6_q.carrier] + CorrW'(s6_dp_re_q);
         sum_im_q[s6_q.carrier] <= sum_im_q[s6_q.carrier] + CorrW'(s6_dp_im_q);
         energy_q[s6_q.carrier] <= energy_q[s6_q.carrier] + EnergyW'(s6_de_q);
+        energy_new_q[s6_q.carrier] <= energy_new_q[s6_q.carrier] + EnergyW'(s6_de_new_q);
       end
     end
   end
@@ -230,7 +236,10 @@ module iw_sync_corr
   // normalization and threshold
   tail_t s7_q, s8_q, s9_q, s10_q, s11_q;
   logic signed [CorrW-1:0] s7_p_re_q, s7_p_im_q, s8_p_re_q, s8_p_im_q;
-  logic [EnergyW-1:0] s7_e_q, s8_e_q;
+  logic [EnergyW-1:0] s7_e_q, s7_e_new_q, s8_e_q;
+  logic [EnergyW-1:0] e_old;
+  logic balanced;
+  logic s8_balanced_q, s9_balanced_q, s10_balanced_q, s11_balanced_q;
   logic [4:0] s8_shift_q;
   logic s8_enough_q, s9_enough_q, s10_enough_q;
   logic signed [NormW-1:0] s9_p_re_q, s9_p_im_q, s10_p_re_q, s10_p_im_q, s11_p_re_q, s11_p_im_q;
@@ -242,6 +251,11 @@ module iw_sync_corr
   logic [31:0] s11_rhs_q;
   logic s11_enough_q;
   logic [15:0] threshold_sel;
+
+  // the older half must hold at least 3/8 of the newer half's energy; after silence the
+  // leading edge would otherwise start early and pull the plateau center forward
+  assign e_old = s7_e_q - s7_e_new_q;
+  assign balanced = ({e_old, 3'b000} >= ({2'b00, s7_e_new_q, 1'b0} + {3'b000, s7_e_new_q}));
 
   logic [5:0] bit_len_wide;
   always_comb begin
@@ -276,10 +290,15 @@ module iw_sync_corr
     s7_p_re_q <= sum_re_q[s6_q.carrier] + CorrW'(s6_dp_re_q);
     s7_p_im_q <= sum_im_q[s6_q.carrier] + CorrW'(s6_dp_im_q);
     s7_e_q <= energy_q[s6_q.carrier] + EnergyW'(s6_de_q);
+    s7_e_new_q <= energy_new_q[s6_q.carrier] + EnergyW'(s6_de_new_q);
 
     s8_p_re_q <= s7_p_re_q;
     s8_p_im_q <= s7_p_im_q;
     s8_e_q <= s7_e_q;
+    s8_balanced_q <= balanced;
+    s9_balanced_q <= s8_balanced_q;
+    s10_balanced_q <= s9_balanced_q;
+    s11_balanced_q <= s10_balanced_q;
     s8_enough_q <= bit_len_wide > 6'd16;
     s8_shift_q <= bit_len_wide > 6'd16 ? 5'(bit_len_wide - 6'd16) : '0;
 
@@ -304,11 +323,12 @@ module iw_sync_corr
   end
 
   logic s11_eligible;
-  assign s11_eligible = s11_enough_q && (s11_q.count >= CountW'(FftN - 1)) &&
+  assign s11_eligible = s11_enough_q && s11_balanced_q && (s11_q.count >= CountW'(FftN - 1)) &&
       (s11_lhs_q >= (2 * NormW + 2)'(s11_rhs_q));
 
   // plateau runs
   logic run_open_q[NumCarriers];
+  logic run_cut_q [NumCarriers];
   logic [RunW-1:0] run_len_q[NumCarriers], run_last_q[NumCarriers];
   logic [6:0] run_gap_q[NumCarriers];
   run_acc_t run_re_q[NumCarriers], run_im_q[NumCarriers];
@@ -330,6 +350,7 @@ module iw_sync_corr
     if (!rst_ni) begin
       for (int c = 0; c < NumCarriers; c++) begin
         run_open_q[c] <= 1'b0;
+        run_cut_q[c]  <= 1'b0;
         run_len_q[c]  <= '0;
         run_last_q[c] <= '0;
         run_gap_q[c]  <= '0;
@@ -343,18 +364,21 @@ module iw_sync_corr
           run_open_q[c] <= 1'b0;
         end
       end
-      row_o.valid   <= s11_live;
-      row_o.detect  <= s11_live && close_run && (run_last_q[rc] >= RunW'(RunMinLast));
+      row_o.valid <= s11_live;
+      row_o.detect  <= s11_live && close_run && !run_cut_q[rc] &&
+          (run_last_q[rc] >= RunW'(RunMinLast));
       row_o.carrier <= s11_q.carrier;
-      row_o.epoch   <= s11_q.epoch;
-      row_o.age     <= next_len - (run_last_q[rc] >> 1);
-      row_o.acc_re  <= run_re_q[rc];
-      row_o.acc_im  <= run_im_q[rc];
-      row_o.data    <= s11_q.old;
+      row_o.epoch <= s11_q.epoch;
+      row_o.age <= next_len - (run_last_q[rc] >> 1);
+      row_o.acc_re <= run_re_q[rc];
+      row_o.acc_im <= run_im_q[rc];
+      row_o.data <= s11_q.old;
       if (s11_live) begin
         if (!run_open_q[rc]) begin
           if (s11_eligible) begin
+            // a run already eligible when the hold-off ends has lost its start, so its center is wrong
             run_open_q[rc] <= 1'b1;
+            run_cut_q[rc]  <= s11_q.count == CountW'(FftN - 1);
             run_len_q[rc]  <= '0;
             run_last_q[rc] <= '0;
             run_gap_q[rc]  <= '0;

@@ -13,8 +13,7 @@ module iw_sync_framer
     input  carrier_t                                    theta_carrier_i,
     input  logic signed  [     ThetaW-1:0]              theta_i,
     input  rsearch_t                                    search_i,
-    input  logic         [NumCarriers-1:0]              slip_late_i,
-    input  logic         [NumCarriers-1:0]              slip_early_i,
+    input  step_t        [NumCarriers-1:0]              step_i,
     input  loop_t        [NumCarriers-1:0]              freq_i,
     input  logic         [NumCarriers-1:0][WinOffW-1:0] win_frac_i,
     input  logic         [NumCarriers-1:0][       15:0] rate_i,
@@ -50,7 +49,6 @@ module iw_sync_framer
   logic [DataIdxW-1:0] index_q[NumCarriers];
   logic [FrameW-1:0] frame_q[NumCarriers];
   logic open_q[NumCarriers];
-  logic [WinOffW-1:0] slips_q[NumCarriers];
   logic [WinOffW-1:0] win_off_q[NumCarriers];
   logic [FreqWordW-1:0] word_q[NumCarriers];
   logic [FreqWordW-1:0] phase_q[NumCarriers];
@@ -65,12 +63,11 @@ module iw_sync_framer
   logic row_live;
   logic row_framing;
   logic row_end;
-  logic row_slip_late, row_slip_early;
+  step_t row_step;
   sym_kind_e kind_d;
   pos_t pos_d;
   logic [DataIdxW-1:0] index_d;
   logic [FrameW-1:0] frame_d;
-  logic [WinOffW-1:0] slips_d;
   logic [WinOffW-1:0] win_off_d;
   logic [FreqWordW-1:0] word_d, phase_d;
   logic first_d, last_d, emit_d, open_d;
@@ -84,14 +81,12 @@ module iw_sync_framer
   assign row_framing = row_live && ((state_q[rc] == SyncAcquire) || (state_q[rc] == SyncTrack));
   assign detect_take = row_live && (state_q[rc] == SyncSearch) && !blocked_q[rc] && row_i.detect;
   assign row_end = pos_q[rc] == pos_t'(PeriodEnd);
-  assign row_slip_late = row_end && slip_late_i[rc];
-  assign row_slip_early = row_end && !slip_late_i[rc] && slip_early_i[rc];
+  assign row_step = row_end ? step_i[rc] : '0;
 
   always_comb begin
     kind_d = kind_q[rc];
     index_d = index_q[rc];
     frame_d = frame_q[rc];
-    slips_d = slips_q[rc];
     word_d = word_q[rc];
     pos_d = pos_q[rc] + 1'b1;
     new_frame = 1'b0;
@@ -118,15 +113,7 @@ module iw_sync_framer
       endcase
 
       // a slip stretches or shortens the period before the window
-      if (row_slip_late) begin
-        pos_d   = -pos_t'(1);
-        slips_d = slips_q[rc] + 1'b1;
-      end else if (row_slip_early) begin
-        pos_d   = pos_t'(1);
-        slips_d = slips_q[rc] - 1'b1;
-      end else begin
-        pos_d = '0;
-      end
+      pos_d  = -pos_t'(row_step);
       word_d = theta_word(theta_q[rc]) + freq_i[rc];
     end
     phase_d = phase_q[rc] + word_d;
@@ -134,7 +121,8 @@ module iw_sync_framer
     last_d = pos_d == pos_t'(WinEnd);
     emit_d = first_d || (open_q[rc] && (pos_d > pos_t'(WinStart)) && (pos_d <= pos_t'(WinEnd)));
     open_d = first_d ? 1'b1 : (last_d ? 1'b0 : open_q[rc] && !row_end);
-    win_off_d = first_d ? ((slips_d << WinOffFracW) + win_frac_i[rc]) : win_off_q[rc];
+    // the loop's tau falls by one when a slip moves the window later, so the offset is its negative
+    win_off_d = first_d ? -win_frac_i[rc] : win_off_q[rc];
   end
 
   function automatic logic [FreqWordW-1:0] theta_word(logic signed [ThetaW-1:0] theta);
@@ -191,7 +179,6 @@ module iw_sync_framer
         index_q[c] <= '0;
         frame_q[c] <= '0;
         open_q[c] <= 1'b0;
-        slips_q[c] <= '0;
         win_off_q[c] <= '0;
         word_q[c] <= '0;
         phase_q[c] <= '0;
@@ -228,8 +215,7 @@ module iw_sync_framer
       derot_o.angle <= AngleW'((~phase_d + 1'b1) >> (FreqWordW - AngleW));
       derot_o.data <= row_i.data;
       period_o.carrier <= rc;
-      period_o.slip_late <= row_slip_late;
-      period_o.slip_early <= row_slip_early;
+      period_o.step <= row_step;
       ref_carrier_o <= rc;
       vec_carrier_o <= rc;
       vec_re_o <= row_i.acc_re;
@@ -256,7 +242,6 @@ module iw_sync_framer
         index_q[rc] <= '0;
         frame_q[rc] <= '0;
         open_q[rc] <= 1'b0;
-        slips_q[rc] <= '0;
         word_q[rc] <= '0;
         phase_q[rc] <= '0;
         fails_q[rc] <= '0;
@@ -273,13 +258,12 @@ module iw_sync_framer
         index_q[rc] <= index_d;
         frame_q[rc] <= frame_d;
         open_q[rc] <= open_d;
-        slips_q[rc] <= slips_d;
         win_off_q[rc] <= win_off_d;
         word_q[rc] <= word_d;
         phase_q[rc] <= phase_d;
         derot_o.valid <= emit_d;
         period_o.valid <= row_end;
-        slip_o[rc] <= row_slip_late || row_slip_early;
+        slip_o[rc] <= row_step != '0;
         ref_start_o <= first_d && (kind_d == SymR);
         if (row_end && (kind_d == SymR)) begin
           ref_wait_q[rc] <= 1'b1;
@@ -347,6 +331,13 @@ module iw_sync_framer
       // fractional offset
       if (theta_valid_i && (state_q[theta_carrier_i] == SyncAcquire)) begin
         theta_q[theta_carrier_i] <= theta_i;
+      end
+
+      // the stage plan settles a few clocks after the restart that asked for it
+      for (int c = 0; c < NumCarriers; c++) begin
+        if ((state_q[c] == SyncOff) && cfg_i[c].enable && plan_i[c].ok) begin
+          state_q[c] <= SyncSearch;
+        end
       end
 
       // restart wins over everything else of its carrier

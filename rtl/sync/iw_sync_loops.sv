@@ -12,8 +12,7 @@ module iw_sync_loops
     input  period_evt_t                                 period_i,
     input  logic                                        ref_start_i,
     input  carrier_t                                    ref_carrier_i,
-    output logic         [NumCarriers-1:0]              slip_late_o,
-    output logic         [NumCarriers-1:0]              slip_early_o,
+    output step_t        [NumCarriers-1:0]              step_o,
     output loop_t        [NumCarriers-1:0]              freq_o,
     output logic         [NumCarriers-1:0][WinOffW-1:0] win_frac_o,
     output logic         [NumCarriers-1:0][       15:0] rate_o
@@ -25,11 +24,17 @@ module iw_sync_loops
   localparam int unsigned PhaseGain = 6;
   localparam int unsigned DelayScale = LoopFracW - WinOffFracW;
   localparam loop_t Half = loop_t'(2 ** (LoopFracW - 1));
-  localparam loop_t One = loop_t'(2 ** LoopFracW);
   localparam logic signed [WinOffW-1:0] RefLead = WinOffW'(16 * 2 ** WinOffFracW);
 
+  // kept out of a ?: with an unsigned '0, which would make the shift logical
   function automatic loop_t shift_path(loop_t value, logic [3:0] shift);
-    return (shift == 4'(ShiftOff)) ? '0 : (value >>> shift);
+    loop_t result;
+    if (shift == 4'(ShiftOff)) begin
+      result = '0;
+    end else begin
+      result = value >>> shift;
+    end
+    return result;
   endfunction
 
   loop_t tau_q[NumCarriers], rho_q[NumCarriers], integ_q[NumCarriers], freq_q[NumCarriers];
@@ -74,12 +79,7 @@ module iw_sync_loops
 
         // period start first, then the measurement
         if (period_i.valid && (period_i.carrier == carrier_t'(c))) begin
-          tau_d = tau_d + rho_q[c];
-          if (period_i.slip_late) begin
-            tau_d = tau_d - One;
-          end else if (period_i.slip_early) begin
-            tau_d = tau_d + One;
-          end
+          tau_d = tau_d + rho_q[c] - (loop_t'(period_i.step) <<< LoopFracW);
         end
         if (meas_live && (mc == carrier_t'(c))) begin
           if (meas_q.from_ref) begin
@@ -116,9 +116,30 @@ module iw_sync_loops
     for (int c = 0; c < NumCarriers; c++) begin
       loop_t predicted;
       loop_t rate;
+      loop_t whole;
       predicted = tau_q[c] + rho_q[c];
-      slip_late_o[c] = predicted >= Half;
-      slip_early_o[c] = predicted < -Half;
+      whole = (predicted + Half) >>> LoopFracW;
+
+      // single slips follow the drift, and a large error after R is stepped out at once
+      if (predicted >= Half) begin
+        if (whole >= loop_t'(StepMax)) begin
+          step_o[c] = step_t'(StepMax);
+        end else if (whole >= loop_t'(StepCoarse)) begin
+          step_o[c] = step_t'(whole);
+        end else begin
+          step_o[c] = step_t'(1);
+        end
+      end else if (predicted < -Half) begin
+        if (whole <= -loop_t'(StepMax)) begin
+          step_o[c] = -step_t'(StepMax);
+        end else if (whole <= -loop_t'(StepCoarse)) begin
+          step_o[c] = step_t'(whole);
+        end else begin
+          step_o[c] = -step_t'(1);
+        end
+      end else begin
+        step_o[c] = '0;
+      end
       freq_o[c] = freq_q[c];
       // corrections from R move the window only through slips
       win_frac_o[c] = WinOffW'((tau_q[c] - jump_q[c]) >>> DelayScale);
@@ -133,6 +154,8 @@ module iw_sync_loops
     end
   end
 
-  `IW_ASSERT(one_slip_a, !(period_i.valid && period_i.slip_late && period_i.slip_early))
+  `IW_ASSERT(
+      step_bounded_a,
+      !period_i.valid || ((period_i.step <= step_t'(StepMax)) && (period_i.step >= -step_t'(StepMax))))
 
 endmodule

@@ -64,12 +64,17 @@ package iw_sync_pkg;
     cplx_t data;
   } derot_row_t;
 
+  // window move at a period start, in samples, positive later
+  localparam int unsigned StepW = 8;
+  localparam int unsigned StepCoarse = 4;
+  localparam int unsigned StepMax = 96;
+  typedef logic signed [StepW-1:0] step_t;
+
   // start of a symbol period, framer to loops
   typedef struct packed {
     logic valid;
     carrier_t carrier;
-    logic slip_late;
-    logic slip_early;
+    step_t step;
   } period_evt_t;
 
 endpackage
