@@ -142,8 +142,9 @@ Symbols of different carriers never interleave inside a symbol.
      - set on scattered and continual pilots
    * - [29]
      - gap
-     - set on every transfer of the first symbol delivered for the carrier
-       after one or more of its data symbols were dropped or discarded
+     - set on every transfer of the first symbol of the carrier admitted to
+       the output buffer after one or more of its data symbols were dropped
+       or discarded; symbols admitted earlier leave without it
 
 The master follows the AXI4-Stream rules: once m_axis_tvalid_o is asserted,
 tdata, tuser and tlast hold until the transfer completes. m_axis_tvalid_o is low

@@ -195,4 +195,6 @@ data_start adds one, and out_admit, out_drop and fft_drop_data each take
 one. A restart adds that count to the carrier's discard counter and
 clears it. When the count added is not zero, and on every fft_drop_data, iw_csr
 pulses gap_set for the carrier, and iw_eq sets the gap flag on the next
-symbol it delivers for that carrier.
+symbol of that carrier that it admits. Symbols admitted before the drop or
+the restart precede the missing ones, so they leave without the flag even
+when they are delivered after it.

@@ -689,6 +689,11 @@ module iw_top_tb;
       starts = u_check.starts[carrier];
       $display("restart of carrier %0d at RE %0d, clock %0d", carrier, positions[k], cycle);
       apply_carrier(carrier);
+      // symbols admitted before the restart still leave whole and carry no gap; the first
+      // symbol of the new epoch cannot start sooner than three symbol periods later
+      limit = cycle + 3 * ClocksPerSymbol;
+      while (!adc_done && cycle < limit) @(posedge clk_i);
+      starts = u_check.starts[carrier];
       limit = cycle + 4 * 6 * ClocksPerSymbol;
       while (!adc_done && cycle < limit && u_check.starts[carrier] == starts) @(posedge clk_i);
       if (u_check.starts[carrier] == starts) begin

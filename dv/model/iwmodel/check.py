@@ -192,7 +192,13 @@ def check_carrier(cid, symbols, segs, sco_ppm, clocks):
             if sym.frame != 0:
                 res.failures.append(f"first frame counter {sym.frame}, expected 0")
             if sym.index != 0 and seg_index == 0:
-                res.failures.append(f"first delivered data index {sym.index}, expected 0")
+                # symbols refused at the output before the first delivery count as lost and
+                # must be flagged on the first one that is delivered
+                if sym.gap:
+                    res.skips.append((sym.cycle, sym.index, sym.gap))
+                    res.lost += sym.index
+                else:
+                    res.failures.append(f"first delivered data index {sym.index}, expected 0")
             pos = (frame, sym.index)
         else:
             frame = (sym.frame - first_tag) % 256
