@@ -401,13 +401,14 @@ rho, the drift in samples per symbol, both in 32 bits with 24 fraction bits.
 - At p = 0 of every period the predicted delay tau + rho decides a window
   step s, and then tau += rho - s. With w = floor(tau + rho + 0.5), s is
   zero while -0.5 <= tau + rho < 0.5, plus or minus one (a slip) while
-  |w| < 4, and w clipped to plus or minus 96 otherwise. A positive s makes
+  |w| < 12, and w clipped to plus or minus 96 otherwise. A positive s makes
   the period 1,152 + s samples and moves the window s samples later. Any
   non-zero step pulses slip_o.
 - The large steps remove the error that the first R measurement finds after
   a detection in one period, instead of one sample per symbol. Sampling
-  drift alone never reaches four samples between two R measurements, so in
-  track only single slips occur. A step of up to 96 samples keeps the window
+  drift alone never reaches twelve samples between two R measurements, so in
+  track only single slips occur, and an error under twelve samples is
+  removed by single slips on consecutive periods. A step of up to 96 samples keeps the window
   start (p = 112) inside the next period and the FFT load within its bound,
   because a period of 1,056 samples is still 4,224 clocks.
 - At p = 112 of R, tau is saved as tau_R.

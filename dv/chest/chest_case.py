@@ -26,14 +26,16 @@ ZC_LEN = 769
 CONT_PILOTS = [9, 81, 129, 177, 228, 276, 324, 363,
                405, 444, 492, 540, 591, 639, 687, 759]
 KIND_S, KIND_R, KIND_D = 0, 1, 2
+RAMP_KNEE = 4
 
 CASES = {
     # one carrier, noiseless, the simple path
     "basic": dict(carriers=[0], n_data=8, frames=3, snr_db=None, eps=0.0, ppm=0.0, q=0,
                   interp_set=2, seed=1),
-    # four aligned carriers with noise, common phase, drift with slips and an integer offset
+    # four aligned carriers with noise, common phase, drift with slips and an integer offset;
+    # carriers 1 and 3 fade in amplitude over D0 .. D4, so the later pilot of the next block counts
     "full": dict(carriers=[0, 1, 2, 3], n_data=8, frames=3, snr_db=30.0, eps=0.013, ppm=20.0,
-                 q=2, interp_set=2, seed=2, aligned=True),
+                 q=2, interp_set=2, seed=2, aligned=True, ramp={1: 0.04, 3: -0.03}),
     # case a: 20 ppm drift, noiseless, held pilots at the frame tail
     "drift": dict(carriers=[0], n_data=12, frames=3, snr_db=None, eps=0.004, ppm=20.0, q=0,
                   interp_set=2, seed=3, drift_start=0.3),
@@ -109,13 +111,35 @@ def wrap16(value):
     return ((int(value) + 32768) % 65536) - 32768
 
 
+def ramp_gain(step, kind, m):
+    # linear in m up to D4 and flat after it, R at the level of m = -1
+    if kind != KIND_D:
+        return 1.0
+    return 1.0 + step * (min(m, RAMP_KNEE) + 1)
+
+
+def noise_model(symbols):
+    # entries (epoch, frame, m, win_tag, continual-pilot bins) of the stored data symbols
+    k = np.array(CONT_PILOTS) - DC
+    average = None
+    for prev, cur in zip(symbols, symbols[1:]):
+        if prev[:2] != cur[:2] or cur[2] != prev[2] + 1:
+            continue
+        dwin = wrap16(cur[3] - prev[3]) / 256.0
+        total = np.sum(cur[4] * np.conj(prev[4]) * np.exp(-2j * np.pi * k * dwin / FFT_N))
+        energy = np.sum(np.abs(cur[4]) ** 2) + np.sum(np.abs(prev[4]) ** 2)
+        pair = max(0.0, energy - 2 * abs(total)) / 32
+        average = pair if average is None else average + (pair - average) / 16
+    return average
+
+
 def gen(case_name, out_dir):
     p = CASES[case_name]
     rng = np.random.default_rng(p["seed"])
     os.makedirs(out_dir, exist_ok=True)
     events = []
     truth = {}
-    expect = {"jobs": [], "meas": [], "ref": [], "noise": {}, "n_data": p["n_data"]}
+    expect = {"jobs": [], "meas": [], "ref": [], "noise": {}, "noise_model": {}, "n_data": p["n_data"]}
     sigma2 = 0.0 if p["snr_db"] is None else BIN_SCALE ** 2 * 10 ** (-p["snr_db"] / 10)
     sets = p["interp_set"] if isinstance(p["interp_set"], list) else [p["interp_set"]] * 4
     aligned = p.get("aligned", False)
@@ -136,6 +160,8 @@ def gen(case_name, out_dir):
         drift = p.get("drift_start", 0.0)
         restart_at = p.get("restart", {}).get(c)
         r_fail = p.get("r_fail", {}).get(c, [])
+        step = p.get("ramp", {}).get(c, 0.0)
+        stored_data = []
         prev_slip = 0
         for n in range(total_symbols):
             frame, pos = divmod(n, p["n_data"] + 2)
@@ -165,7 +191,8 @@ def gen(case_name, out_dir):
             first_frame = frame == 0
             shift_tag = 0 if (first_frame and kind != KIND_D) else p["q"]
             x = symbol_values(rng, kind, m)
-            y_true = BIN_SCALE * h * x * np.exp(2j * np.pi * phase) * np.exp(2j * np.pi * K * win_true / FFT_N)
+            gain = ramp_gain(step, kind, m)
+            y_true = gain * BIN_SCALE * h * x * np.exp(2j * np.pi * phase) * np.exp(2j * np.pi * K * win_true / FFT_N)
             stored = np.zeros(LAST_V - FIRST_V + 1, complex)
             offset = shift_tag - p["q"]
             for j in range(FIRST_V, LAST_V + 1):
@@ -183,10 +210,12 @@ def gen(case_name, out_dir):
                                                   int(stored_q[idx].real), int(stored_q[idx].imag)]))
             end_cycle = cycle + LAST_V - FIRST_V
             cut = restart_at is not None and n == restart_at
+            if kind == KIND_D and not cut:
+                stored_data.append((epoch, frame, m, win_tag, stored_q[np.array(CONT_PILOTS) + 4]))
             if not cut:
                 completions.append((end_cycle, c, epoch, kind, frame % 256, m))
             if kind == KIND_D:
-                h_true = BIN_SCALE * h * np.exp(2j * np.pi * phase) * np.exp(2j * np.pi * K * win_true / FFT_N)
+                h_true = gain * BIN_SCALE * h * np.exp(2j * np.pi * phase) * np.exp(2j * np.pi * K * win_true / FFT_N)
                 truth[f"{c}/{epoch}/{frame % 256}/{m}"] = {
                     "h": [list(np.round(h_true.real, 3)), list(np.round(h_true.imag, 3))],
                     "y": [[int(a) for a in stored_q.real[4:4 + NUM_V]], [int(a) for a in stored_q.imag[4:4 + NUM_V]]],
@@ -206,6 +235,8 @@ def gen(case_name, out_dir):
                 if pairs_ok:
                     expect["meas"].append([c, epoch, frame % 256, m,
                                            wrap16(round(p["eps"] * distance / FFT_N * 65536))])
+        if step:
+            expect["noise_model"][c] = noise_model(stored_data)
 
     # data triggers: the third completion after each data symbol of the carrier
     by_carrier = {}
@@ -287,6 +318,8 @@ def check(case_name, out_dir, log):
 
     err_num = {}
     err_den = {}
+    carrier_num = {}
+    carrier_den = {}
     tail_num = tail_den = 0.0
     n_data = expect["n_data"]
     for job in jobs:
@@ -318,6 +351,8 @@ def check(case_name, out_dir, log):
         s = sets[carrier]
         err_num[s] = err_num.get(s, 0.0) + float(np.sum(np.abs(h - hv) ** 2))
         err_den[s] = err_den.get(s, 0.0) + float(np.sum(np.abs(hv) ** 2))
+        carrier_num[carrier] = carrier_num.get(carrier, 0.0) + float(np.sum(np.abs(h - hv) ** 2))
+        carrier_den[carrier] = carrier_den.get(carrier, 0.0) + float(np.sum(np.abs(hv) ** 2))
         if m >= n_data - 3:
             tail_num += float(np.sum(np.abs(h - hv) ** 2))
             tail_den += float(np.sum(np.abs(hv) ** 2))
@@ -329,6 +364,12 @@ def check(case_name, out_dir, log):
         print(f"MEASURED chest_{case_name} estimation error set {s}: {err_db:.1f} dB (limit {limit:.1f} dB)")
         if not err_db <= limit:
             failures.append(f"estimation error set {s} {err_db:.1f} dB above {limit} dB")
+    for c in sorted(carrier_num):
+        err_db = 10 * math.log10(max(carrier_num[c], 1e-30) / carrier_den[c])
+        limit = limits[sets[c]] if isinstance(limits, list) else limits
+        print(f"MEASURED chest_{case_name} estimation error carrier {c}: {err_db:.1f} dB (limit {limit:.1f} dB)")
+        if not err_db <= limit:
+            failures.append(f"estimation error carrier {c} {err_db:.1f} dB above {limit} dB")
     if tail_den > 0:
         tail_db = 10 * math.log10(max(tail_num, 1e-30) / tail_den)
         print(f"MEASURED chest_{case_name} estimation error last three symbols: {tail_db:.1f} dB")
@@ -389,7 +430,16 @@ def check(case_name, out_dir, log):
         print(f"MEASURED chest_{case_name} job queue high-water mark: {end[0]}")
         for c, sigma2 in expect["noise"].items():
             got_n = end[1 + int(c)]
-            if sigma2 > 0:
+            model = expect["noise_model"].get(c)
+            if model is not None:
+                # a fading carrier adds its amplitude steps to the pair noise, so the
+                # estimator's own formula on the stored bins is the reference
+                ratio = got_n / model
+                print(f"MEASURED chest_{case_name} noise variance carrier {c}: {got_n} "
+                      f"(model {model:.0f}, true {sigma2:.0f}, ratio to model {ratio:.3f})")
+                if not 0.8 <= ratio <= 1.25:
+                    failures.append(f"noise variance carrier {c} ratio to model {ratio:.3f}")
+            elif sigma2 > 0:
                 ratio = got_n / sigma2
                 print(f"MEASURED chest_{case_name} noise variance carrier {c}: {got_n} (true {sigma2:.0f}, ratio {ratio:.3f})")
                 if not 0.8 <= ratio <= 1.25:

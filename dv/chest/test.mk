@@ -29,3 +29,11 @@ test-chest-$(1): $(CHEST_SIM) pyenv
 endef
 
 $(foreach case,$(CHEST_CASES),$(eval $(call CHEST_CASE_RULE,$(case))))
+
+# the reset value of M11 is never observed, shown by an equivalence run
+FORMAL_JOBS += equiv-chest-m11
+
+.PHONY: equiv-chest-m11
+equiv-chest-m11: pyenv
+	$(PY) $(IW_ROOT)/dv/chest/equiv/mutant_equiv.py --row M11 --eqy $(IW_ROOT)/dv/chest/equiv/m11.eqy \
+	  --work $(BUILD)/equiv/M11

@@ -9,7 +9,8 @@ Output folder:
   samples.hex  one line per clock, re and im of the slot's sample (4 hex digits each);
                every trial starts with 64 idle clocks
   trials.txt   one line per trial and carrier:
-               trial carrier first_clock samples s_start cfo frac q n_data seed
+               trial carrier first_clock samples s_start cfo frac q n_data seed fail_limit withhold
+               (withhold is the frame whose R bins the testbench keeps back, -1 for none)
 """
 import argparse
 import os
@@ -107,13 +108,22 @@ def main():
     plan = []
     if args.mode == "directed":
         samples = 16 * SYM
+        # cfo, snr, two-ray, fail_limit, frame whose R result is missing
         rounds = [
-            [(0.0, None, False), (3.0, 30.0, False), (-3.0, 30.0, False), (4.0, None, False)],
-            [(-4.0, 30.0, False), (0.3, 30.0, True), (-1.7, None, False), (2.5, 20.0, True)],
+            [(0.0, None, False, 3, -1), (3.0, 30.0, False, 3, -1), (-3.0, 30.0, False, 3, -1),
+             (4.0, None, False, 3, -1)],
+            [(-4.0, 30.0, False, 3, -1), (0.3, 30.0, True, 3, -1), (-1.7, None, False, 3, -1),
+             (2.5, 20.0, True, 3, -1)],
+            # missing R result in acquire, fail limits 1 and 0, missing R result in track
+            [(1.0, 30.0, False, 3, 0), (-2.0, 30.0, False, 1, -1), (2.0, 30.0, False, 2, 1),
+             (-0.6, 30.0, False, 0, -1)],
+            # missing R result in track with fail_limit 1, after passed checks
+            [(0.5, 30.0, False, 1, 1), (-3.5, 30.0, True, 1, -1), (3.6, None, False, 2, -1),
+             (-1.2, 30.0, False, 0, -1)],
         ]
         for index, cfos in enumerate(rounds):
-            plan.append([(args.seed * 1000 + index * 4 + c, cfo, snr, 2, 4, ray)
-                         for c, (cfo, snr, ray) in enumerate(cfos)])
+            plan.append([(args.seed * 1000 + index * 4 + c, cfo, snr, 2, 4, ray, limit, withhold)
+                         for c, (cfo, snr, ray, limit, withhold) in enumerate(cfos)])
     else:
         samples = 7600
         rng = np.random.default_rng(args.seed)
@@ -126,7 +136,7 @@ def main():
                     cfo = 4.0
                 elif trial % 40 == 1:
                     cfo = -4.0
-                row.append((args.seed * 100000 + trial, cfo, 3.0, 1, 4, trial % 2 == 1))
+                row.append((args.seed * 100000 + trial, cfo, 3.0, 1, 4, trial % 2 == 1, 3, -1))
             plan.append(row)
 
     clocks_per_trial = 4 * samples + 64
@@ -134,12 +144,12 @@ def main():
             open(os.path.join(args.out, "trials.txt"), "w", encoding="utf-8") as table:
         for index, row in enumerate(plan):
             streams = []
-            for c, (seed, cfo, snr, frames, n_data, ray) in enumerate(row):
+            for c, (seed, cfo, snr, frames, n_data, ray, limit, withhold) in enumerate(row):
                 x, pre = carrier_signal(seed, samples, cfo, snr, frames, n_data, ray)
                 streams.append(quantize(x))
                 frac, q = split(cfo)
                 table.write(f"{index} {c} {index * clocks_per_trial} {samples} {pre} "
-                            f"{cfo:.6f} {frac:.6f} {q} {n_data} {seed}\n")
+                            f"{cfo:.6f} {frac:.6f} {q} {n_data} {seed} {limit} {withhold}\n")
             lines = ["00000000"] * 64
             for n in range(samples):
                 for c in range(4):

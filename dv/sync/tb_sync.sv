@@ -57,11 +57,13 @@ module tb_sync;
   real cfo[MaxTrials][NumCarriers];
   int n_data[MaxTrials][NumCarriers];
   longint seed[MaxTrials][NumCarriers];
+  int fail_limit[MaxTrials][NumCarriers];
+  int withhold[MaxTrials][NumCarriers];
   string mode;
   int errors = 0;
 
   task automatic load_trials(string path);
-    int fd, index, carrier, clock, count, start, q, nd, got;
+    int fd, index, carrier, clock, count, start, q, nd, got, limit, held;
     real offset, frac;
     longint sd;
     fd = $fopen(path, "r");
@@ -72,7 +74,7 @@ module tb_sync;
     )) begin
       got = $fscanf(
           fd,
-          "%d %d %d %d %d %f %f %d %d %d\n",
+          "%d %d %d %d %d %f %f %d %d %d %d %d\n",
           index,
           carrier,
           clock,
@@ -82,9 +84,11 @@ module tb_sync;
           frac,
           q,
           nd,
-          sd
+          sd,
+          limit,
+          held
       );
-      if (got != 10) begin
+      if (got != 12) begin
         if (got > 0) $fatal(1, "unparsed line in %s", path);
         break;
       end
@@ -94,6 +98,8 @@ module tb_sync;
       cfo[index][carrier] = offset;
       n_data[index][carrier] = nd;
       seed[index][carrier] = sd;
+      fail_limit[index][carrier] = limit;
+      withhold[index][carrier] = held;
       if (index + 1 > trial_count) trial_count = index + 1;
     end
     $fclose(fd);
@@ -177,6 +183,12 @@ module tb_sync;
   int loop_jumps[NumCarriers];
   int last_win[NumCarriers];
   int ref_meas_due[NumCarriers];
+  int fail_pulses[NumCarriers];
+  int restart_reqs[NumCarriers];
+  int reqs_with_fail[NumCarriers];
+  int results_seen[NumCarriers];
+  int lock_losses[NumCarriers];
+  int reqs_with_loss[NumCarriers];
 
   // input sample ring to check the framed data
   logic [31:0] ring[NumCarriers][8192];
@@ -206,6 +218,12 @@ module tb_sync;
       loop_jumps[c] = 0;
       last_win[c] = -1;
       ref_meas_due[c] = 0;
+      fail_pulses[c] = 0;
+      restart_reqs[c] = 0;
+      reqs_with_fail[c] = 0;
+      results_seen[c] = 0;
+      lock_losses[c] = 0;
+      reqs_with_loss[c] = 0;
     end
   endfunction
 
@@ -224,8 +242,49 @@ module tb_sync;
       else if (!result_pass[c]) cause = "integer offset check failed";
       else if (offset_err > OffsetTol || offset_err < -OffsetTol)
         cause = $sformatf("offset %0.3f for %0.3f", total, cfo[t][c]);
-      if (mode == "directed") begin
+      if (mode == "directed" && withhold[t][c] == 0) begin
+        // no R result in acquire: one failure with a restart request, then search until restart
+        if (cause == "no integer offset result") cause = "";
+        if (cause == "" && results_seen[c] != 0)
+          cause = $sformatf("%0d integer offset results for a withheld R", results_seen[c]);
+        if (cause == "" && fail_pulses[c] != 1)
+          cause = $sformatf(
+              "%0d rsearch_fail pulses for a missing R result in acquire", fail_pulses[c]
+          );
+        if (cause == "" && restart_reqs[c] != 1)
+          cause = $sformatf(
+              "%0d restart requests for a missing R result in acquire", restart_reqs[c]
+          );
+        if (cause == "" && reqs_with_fail[c] != 1)
+          cause = "restart_req not together with rsearch_fail";
+        if (cause == "" && lock_losses[c] != 0)
+          cause = $sformatf("%0d lock losses in acquire", lock_losses[c]);
+        if (cause == "" && status_o[c].state != SyncSearch) cause = "not back in search";
+        if (cause == "" && s_checks[c] != 0)
+          cause = $sformatf("%0d detections after the restart request", s_checks[c]);
+        if (cause == "" && symbol_log[c].size() != 1 + n_data[t][c])
+          cause = $sformatf("%0d symbols framed, framer did not stop at S", symbol_log[c].size());
+        $display(
+            "MEASURED sync_directed trial=%0d carrier=%0d withheld R of frame 0: rsearch_fail=%0d restart_req=%0d symbols=%0d state=%0d",
+            t, c, fail_pulses[c], restart_reqs[c], symbol_log[c].size(), status_o[c].state);
+      end else if (mode == "directed" && withhold[t][c] > 0 && fail_limit[t][c] <= 1) begin
+        // missing R result in track at fail_limit 1: lock loss and restart request together
+        if (cause == "" && fail_pulses[c] != 1)
+          cause = $sformatf("%0d rsearch_fail pulses for a missing R result", fail_pulses[c]);
+        if (cause == "" && lock_losses[c] != 1)
+          cause = $sformatf("%0d lock losses at fail_limit %0d", lock_losses[c], fail_limit[t][c]);
+        if (cause == "" && (restart_reqs[c] != 1 || reqs_with_loss[c] != 1))
+          cause = "restart_req not together with lock_loss";
+        if (cause == "" && status_o[c].state != SyncSearch) cause = "not back in search";
+        if (cause == "" && symbol_log[c].size() != 3 + 2 * n_data[t][c])
+          cause = $sformatf("%0d symbols framed, framer did not stop at S", symbol_log[c].size());
+        $display(
+            "MEASURED sync_directed trial=%0d carrier=%0d withheld R of frame %0d: rsearch_fail=%0d lock_loss=%0d restart_req=%0d symbols=%0d",
+            t, c, withhold[t][c], fail_pulses[c], lock_losses[c], restart_reqs[c],
+            symbol_log[c].size());
+      end else if (mode == "directed") begin
         int expect_symbols = 2 + 2 * n_data[t][c];
+        int expect_fails = withhold[t][c] > 0 ? 1 : 0;
         if (cause == "" && symbol_log[c].size() < expect_symbols)
           cause = $sformatf("%0d symbols framed", symbol_log[c].size());
         if (cause == "" && data_starts[c] < 2 * n_data[t][c])
@@ -243,9 +302,21 @@ module tb_sync;
           cause = $sformatf("derotated magnitude error %0.2f", mag_err[c]);
         if (cause == "" && slope_err[c] > 1.0e-4)
           cause = $sformatf("derotation slope error %g", slope_err[c]);
+        // a passed check clears the count, and a later missing R is still counted once
+        if (cause == "" && fail_pulses[c] != expect_fails)
+          cause = $sformatf("%0d rsearch_fail pulses, %0d expected", fail_pulses[c], expect_fails);
+        if (cause == "" && lock_losses[c] != 0)
+          cause = $sformatf(
+              "%0d lock losses with fail_limit %0d", lock_losses[c], fail_limit[t][c]
+          );
+        if (cause == "" && restart_reqs[c] != 0)
+          cause = $sformatf(
+              "%0d restart requests with fail_limit %0d", restart_reqs[c], fail_limit[t][c]
+          );
         $display(
-            "MEASURED sync_directed trial=%0d carrier=%0d cfo=%0.2f timing=%0.0f offset_err=%0.4f slope_err=%0.2e mag_err=%0.2f slips=%0d",
-            t, c, cfo[t][c], timing, offset_err, slope_err[c], mag_err[c], slips_seen[c]);
+            "MEASURED sync_directed trial=%0d carrier=%0d cfo=%0.2f timing=%0.0f offset_err=%0.4f slope_err=%0.2e mag_err=%0.2f slips=%0d fail_limit=%0d rsearch_fail=%0d",
+            t, c, cfo[t][c], timing, offset_err, slope_err[c], mag_err[c], slips_seen[c],
+            fail_limit[t][c], fail_pulses[c]);
       end
       if (timing > worst_timing || -timing > worst_timing)
         worst_timing = timing < 0 ? -timing : timing;
@@ -288,6 +359,9 @@ module tb_sync;
   function automatic void queue_bins(int c, tag_t tag);
     real re[FftN], im[FftN];
     stream_t s;
+    // the index is formed in int, so a negative q stays negative
+    int shift = int'(bin_shift_o[c]);
+    int size = int'(FftN);
     for (int k = 0; k < FftN; k++) begin
       re[k] = cap_re[c][k];
       im[k] = cap_im[c][k];
@@ -296,7 +370,7 @@ module tb_sync;
     s.carrier = c;
     s.tag = tag;
     for (int v = -4; v <= 772; v++) begin
-      int k = ((v - 384 + bin_shift_o[c]) % FftN + FftN) % FftN;
+      int k = ((v - 384 + shift) % size + size) % size;
       s.values[v+4].re = sat16(re[k] / 32.0);
       s.values[v+4].im = sat16(im[k] / 32.0);
     end
@@ -335,7 +409,8 @@ module tb_sync;
           errors++;
         end
         symbol_log[c].push_back({sym_o.tag.frame, 6'(sym_o.tag.data_index), sym_o.tag.kind});
-        if (sym_o.tag.kind == SymR) queue_bins(c, sym_o.tag);
+        if (sym_o.tag.kind == SymR && int'(sym_o.tag.frame) != withhold[cur_trial][c])
+          queue_bins(c, sym_o.tag);
         symbol_done(c);
       end
     end
@@ -350,19 +425,21 @@ module tb_sync;
           else s_checks[c]++;
         end
         if (data_start_o[c]) data_starts[c]++;
+        if (rsearch_fail_o[c]) fail_pulses[c]++;
+        if (restart_req_o[c]) restart_reqs[c]++;
+        if (restart_req_o[c] && rsearch_fail_o[c]) reqs_with_fail[c]++;
         if (slip_o[c]) begin
           slips_seen[c]++;
           if (dut.u_framer.kind_q[c] == SymS) slip_kinds[c] |= 1;
           if (dut.u_framer.kind_q[c] == SymR) slip_kinds[c] |= 2;
           if (status_o[c].freq_loop != 0 || status_o[c].time_loop != 0) loop_jumps[c]++;
         end
-        if (lock_loss_o[c] && mode == "directed") begin
-          $display("RESULT sync_lock FAIL lock loss carrier %0d", c);
-          errors++;
-        end
+        if (lock_loss_o[c]) lock_losses[c]++;
+        if (lock_loss_o[c] && restart_req_o[c]) reqs_with_loss[c]++;
       end
       if (mode == "directed" && rsearch_o.valid && rsearch_o.pass && result_seen[rsearch_o.carrier] == 0)
         ref_meas_due[rsearch_o.carrier] = 1;
+      if (rsearch_o.valid) results_seen[rsearch_o.carrier]++;
       if (rsearch_o.valid && result_seen[rsearch_o.carrier] == 0) begin
         result_seen[rsearch_o.carrier]  = 1;
         result_pass[rsearch_o.carrier]  = rsearch_o.pass;
@@ -445,7 +522,10 @@ module tb_sync;
     for (int t = 0; t < trial_count; t++) begin
       automatic int total = Idle + 4 * samples[t][0];
       cur_trial = t;
-      for (int c = 0; c < NumCarriers; c++) cfg_i[c].n_data = 8'(n_data[t][c]);
+      for (int c = 0; c < NumCarriers; c++) begin
+        cfg_i[c].n_data = 8'(n_data[t][c]);
+        cfg_i[c].fail_limit = 4'(fail_limit[t][c]);
+      end
       start_trial();
       for (int k = 0; k < total; k++) begin
         got = $fscanf(hex_fd, "%h\n", word);

@@ -29,3 +29,11 @@ test-sync-detect: $(SYNC_TB)
 
 test-sync-rsearch-margin:
 	$(PY) $(IW_ROOT)/dv/sync/rsearch_margin.py 300
+
+# the reset value of M16 is never observed, shown by an equivalence run
+FORMAL_JOBS += equiv-sync-m16
+
+.PHONY: equiv-sync-m16
+equiv-sync-m16: pyenv
+	$(PY) $(IW_ROOT)/dv/chest/equiv/mutant_equiv.py --row M16 --eqy $(IW_ROOT)/dv/sync/equiv/m16.eqy \
+	  --work $(BUILD)/equiv/M16 --timeout 2400

@@ -66,7 +66,7 @@ package iw_sync_pkg;
 
   // window move at a period start, in samples, positive later
   localparam int unsigned StepW = 8;
-  localparam int unsigned StepCoarse = 4;
+  localparam int unsigned StepCoarse = 12;
   localparam int unsigned StepMax = 96;
   typedef logic signed [StepW-1:0] step_t;
 
