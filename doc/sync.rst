@@ -493,22 +493,23 @@ part, the integer offset check passes and the total offset
      - Result
    * - detection, fractional and integer offset at 0, +-3, +-4, 0.3, -1.7,
        2.5 spacings, flat and two-ray, framed symbol sequence, S check in
-       track, derotation within 1.31 LSB in magnitude
-     - ``make sync_unit``
-     - 8 of 8 carriers
-   * - window steps after an R correction, on S and on R, with win_offset
-       following every step and no jump of the loop status
-     - ``make sync_unit``
+       track, derotation within 1.31 LSB in magnitude, a missing R result in
+       acquire and in track, failure limits 0, 1 and 2
+     - ``make test-sync-unit``
+     - 16 of 16 carriers
+   * - eight single slips after an 8-sample R correction, on S and on R,
+       with win_offset following every slip and no jump of the loop status
+     - ``make test-sync-unit``
      - passed
    * - at least 99 % detection at 3 dB SNR over 400 seeded trials, half of
        them on the two-ray channel, misses listed
-     - ``make sync_detect``
+     - ``make test-sync-detect``
      - 99.00 % (396 of 400); the four misses are two-ray trials whose
-       window was 67 to 81 samples late
+       window was 67 to 84 samples late
    * - integer offset margin in floating point
-     - ``make sync_rsearch_margin``
+     - ``make test-sync-rsearch-margin``
      - 4.69 dB minimum
 
-The frequency loop and the timing loop with data measurements have not been
-run in closed loop at the unit level. They are exercised only by the top-level
-tests.
+The frequency loop, the timing loop with data measurements and the window
+steps after a detection are not run in closed loop at the unit level. They
+are exercised by the top-level tests, whose results are in the README.
