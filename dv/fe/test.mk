@@ -41,3 +41,8 @@ test-fe-sections: $(FE_SECTIONS_SIM)
 	  if [ $$status -ne 0 ] || grep -qE '%Error|%Fatal|Assertion failed' $(FE_BUILD)/sections.log \
 	    || ! grep -q '^RESULT test-fe-sections PASS' $(FE_BUILD)/sections.log; then \
 	    tail -20 $(FE_BUILD)/sections.log; exit 1; fi
+
+# the filter design with its double-precision and quantized figures, outside CI (a few minutes)
+.PHONY: fe-filters
+fe-filters: pyenv
+	$(PY) $(IW_ROOT)/scripts/gen_filters.py

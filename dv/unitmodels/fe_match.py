@@ -38,13 +38,32 @@ def word(freq):
 
 
 def spec_timing():
-    """Timing constants stated on the page, or None for each one still left as a name."""
+    """Timing constants of the page's latency table, or None for each one it leaves open."""
     with open(DOC, encoding="utf-8") as handle:
-        text = handle.read()
-    found = {}
+        text = " ".join(handle.read().split())
+    found = dict.fromkeys(TIMING_NAMES)
     for key, name in TIMING_NAMES.items():
-        match = re.search(rf"\b{name}\b\s*(?:=|is)\s*(\d+)", text)
-        found[key] = int(match.group(1)) if match else None
+        match = re.search(rf"\b{name}\b\s*(?:=|is)\s*(-?\d+)", text)
+        if match:
+            found[key] = int(match.group(1))
+    rows = {
+        "latency": r"stage-2 output z\[r\] on data_o\[c\] - clock r \+ (\d+)",
+        "plan_latency": r"new plan on plan_o\[c\] after a restart in clock t - clock t \+ (\d+)",
+        "first_valid": r"first clock of valid_o\[c\] after a restart in clock t - clock t \+ (\d+)",
+        "restart_skip": r"U\[m\] for m >= 2 \(t ([+-]) (\d+)\)",
+    }
+    values = {}
+    for key, pattern in rows.items():
+        match = re.search(pattern, text)
+        if match:
+            groups = match.groups()
+            values[key] = int(groups[-1]) * (-1 if groups[0] == "-" else 1) if len(groups) == 2 \
+                else int(groups[0])
+    for key in ("latency", "plan_latency", "restart_skip"):
+        if found[key] is None and key in values:
+            found[key] = values[key]
+    if found["settle"] is None and "first_valid" in values and found["plan_latency"] is not None:
+        found["settle"] = values["first_valid"] - found["plan_latency"]
     return found
 
 
