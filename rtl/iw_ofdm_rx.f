@@ -2,6 +2,9 @@
 ${IW_ROOT}/rtl/iw_pkg.sv
 ${IW_ROOT}/rtl/iw_ram_1p.sv
 ${IW_ROOT}/rtl/iw_ram_2p.sv
+${IW_ROOT}/rtl/iw_sram_pkg.sv
+${IW_ROOT}/rtl/iw_sram_1p.sv
+${IW_ROOT}/rtl/iw_sram_2p.sv
 ${IW_ROOT}/rtl/iw_rst_sync.sv
 -f ${IW_ROOT}/rtl/fe/iw_fe.f
 -f ${IW_ROOT}/rtl/ddc/iw_ddc.f
