@@ -66,3 +66,22 @@ $(SRAM_CHECK_SIM): $(wildcard $(IW_ROOT)/rtl/iw_ram_*.sv $(IW_ROOT)/rtl/iw_sram_
 
 sram-check: $(SRAM_CHECK_SIM)
 	$(SRAM_CHECK_SIM) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# one unit through synthesis and timing at the slow corner, SYN_UNIT=fe|ddc|sync|fft|chest|eq|csr,
+# from a fresh snapshot of rtl/ each time
+SYN_UNIT ?= sync
+SYN_UNIT_SRC = $(SYN_BUILD)/unit_$(SYN_UNIT)/src
+SYN_UNIT_ORFS = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
+  DESIGN_CONFIG=$(IW_ROOT)/syn/config.mk WORK_HOME=$(SYN_BUILD)/unit_$(SYN_UNIT)/orfs \
+  FLOW_VARIANT=$(SYN_UNIT) IW_TOP=iw_$(SYN_UNIT) IW_SRC=$(SYN_UNIT_SRC)
+
+.PHONY: synth-unit
+synth-unit: flow-home
+	rm -rf $(SYN_BUILD)/unit_$(SYN_UNIT)
+	mkdir -p $(SYN_UNIT_SRC) && cp -r $(IW_ROOT)/rtl $(SYN_UNIT_SRC)/
+	$(SYN_UNIT_ORFS) synth > $(SYN_BUILD)/unit_$(SYN_UNIT).log 2>&1 || \
+	  (tail -40 $(SYN_BUILD)/unit_$(SYN_UNIT).log; echo "RESULT synth-$(SYN_UNIT) FAIL yosys"; exit 1)
+	IW_REPORT=$(SYN_BUILD)/unit_$(SYN_UNIT)_report.txt IW_STAGE=synth \
+	  $(SYN_UNIT_ORFS) RUN_SCRIPT=$(IW_ROOT)/syn/timing.tcl run > $(SYN_BUILD)/unit_$(SYN_UNIT)_timing.log 2>&1 || \
+	  (tail -40 $(SYN_BUILD)/unit_$(SYN_UNIT)_timing.log; echo "RESULT synth-$(SYN_UNIT) FAIL timing"; exit 1)
+	grep -E '^(MEASURED|RESULT) ' $(SYN_BUILD)/unit_$(SYN_UNIT)_timing.log
