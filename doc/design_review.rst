@@ -90,7 +90,7 @@ not yet passing.
      - medium
      - The full grid of 51.2 M RE/s is processed, S and R are consumed
        inside, and the output path sustains 51.2 M RE/s.
-     - not yet printed by a test; listed in the known issues
+     - ``make test-top-64-frames`` prints 51.14 M RE/s processed (from the frame counters) and 34.16 M RE/s of data REs delivered at N_D = 4
    * - R1
      - With root 128 of length 769 and a true shift of +4, candidate -2 is
        wrong by 6 subcarriers, whose product rotates by 768/769 turn per

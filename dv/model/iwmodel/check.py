@@ -326,6 +326,13 @@ def main(argv=None):
         verdict = "PASS" if not failures else "FAIL"
         print(f"RESULT carrier {cid} {verdict}" + ("" if not failures else ": " + "; ".join(failures[:5])))
         ok &= not failures
+    # throughput over the span of the delivered stream
+    if len(rows) > 1:
+        span = (rows[-1][0] - rows[0][0]) / 76.8e6
+        frames = sum(counters.get(f"c{c['id']}_cnt_frames", 0) * (c["n_data"] + 2)
+                     for c in case["carriers"] if c["enable"])
+        print(f"MEASURED delivered_data_re_rate {len(rows) / span / 1e6:.2f} M RE/s over {span * 1e3:.2f} ms")
+        print(f"MEASURED grid_re_rate_from_frame_counters {frames * 768 / span / 1e6:.2f} M RE/s")
     if targets.get("drops_expected") and not any(
             carrier_counter(counters, c["id"], ("drop",)) for c in case["carriers"]):
         print("RESULT drops FAIL: overflow case produced no drop")
