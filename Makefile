@@ -23,12 +23,12 @@ include $(sort $(wildcard $(IW_ROOT)/dv/*/test.mk))
 include $(sort $(wildcard $(IW_ROOT)/formal/*/formal.mk))
 -include $(IW_ROOT)/syn/synth.mk
 
-.PHONY: all ci pyenv lint elab test formal mutants clean
+.PHONY: all ci pyenv lint elab test coverage formal mutants clean
 
 all: lint elab test
 
-# what every landing runs
-ci: lint elab test mutants
+# what every landing runs; make formal stays outside it for its run time
+ci: lint elab test coverage mutants
 
 pyenv: $(VENV)/.done
 

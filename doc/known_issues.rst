@@ -56,9 +56,14 @@ Features not yet built or not yet run
 
    * - Item
      - Reason
-   * - ``make coverage``
-     - Not built. The line, branch and cover-point figures of the test plan
-       have not been measured.
+   * - ``make formal`` in CI
+     - Every proof and equivalence run passes when run on its own, but
+       together they take well over half an hour (the FFT scheduler's bounded
+       check at length 8 alone takes about 11 minutes), so ``make formal``
+       runs outside CI.
+   * - Cover points
+     - The 17 cover points of dv/coverage were written from the design
+       review's cases; there is no separate test plan document yet.
    * - ``make pnr`` and the gate-level check from unknown state
      - Not run to completion. The flow configuration exists in syn/.
    * - Isolation proofs

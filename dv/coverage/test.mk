@@ -1,0 +1,1 @@
+include $(IW_ROOT)/dv/coverage/coverage.mk
