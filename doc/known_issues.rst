@@ -47,6 +47,18 @@ Missed targets
        the two-stage chain misses it for bandpass then lowpass (72.79 dB,
        above).
 
+   * - Setup timing at 76.8 MHz
+     - Not met in the one full synthesis made (``make synth``, slow corner,
+       before placement): iw_chest -41.24 ns (job setup from the queue head
+       to the engine registers), iw_sync -12.94 ns (restart and measurement
+       into the loop arithmetic), iw_ddc -2.63 ns (the slot counter's
+       fanout), iw_fft -0.57 ns (feedback-delay RAM read into the butterfly
+       mux). iw_fe was a placeholder in that run. Those paths still have to
+       be pipelined in the RTL.
+   * - Size
+     - About 925,000 cells without the front end, mostly iw_chest, iw_ddc
+       and iw_sync (200,000 to 270,000 cells each).
+
 Features not yet built or not yet run
 -------------------------------------
 
@@ -65,7 +77,8 @@ Features not yet built or not yet run
      - The 17 cover points of dv/coverage were written from the design
        review's cases; there is no separate test plan document yet.
    * - ``make pnr`` and the gate-level check from unknown state
-     - Not run to completion. The flow configuration exists in syn/.
+     - Not run to completion. A layout of iw_eq alone reached detailed
+       routing; no layout timing report and no netlist simulation exist.
    * - Isolation proofs
      - The whole iw_ddc, the measurement, job and engine parts of iw_chest,
        and unbounded forms of the correlator and FFT scheduler proofs did not
