@@ -267,3 +267,28 @@ What is not proved
   carrier's samples. The harness keeps the victim's data identical while
   rst_ni is low. iw_ddc hides these outputs, because valid stays low until a
   carrier has run for its settling time.
+
+Equivalence of surviving mutants
+--------------------------------
+
+Three rows of the mutant table survive their tests because the fault cannot
+be observed. Each is shown equivalent to the unmutated RTL by eqy with the
+mutated register left unmatched, so that the partition reaches the outputs,
+and with the abc pdr engine from one zero initial state shared by both
+designs. Each setup was checked against a control change that must fail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Row
+     - Unit under proof
+   * - ``make equiv-chest-m11``
+     - M11, reset value of ref_prod_valid_q
+     - iw_chest_engine
+   * - ``make equiv-sync-m16``
+     - M16, reset value of the search result valid, under the slot rule
+     - the integer offset search and framer result path of iw_sync
+   * - ``make equiv-fe-m27``
+     - M27, stage-2 choice applied to an invalid or failed first step
+     - iw_fe_planner

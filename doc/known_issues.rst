@@ -84,8 +84,6 @@ Features not yet built or not yet run
        and unbounded forms of the correlator and FFT scheduler proofs did not
        finish in five minutes. The bounded depths that did finish are in the
        formal chapter.
-   * - Mutant M27 (front-end planner) survives ``make test-fe-planner``
-     - Neither a stronger planner test nor an equivalence proof exists yet.
 
 Weaknesses found and left
 -------------------------

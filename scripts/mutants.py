@@ -152,6 +152,8 @@ def run_one(root, row, timeout):
         return True, f"{row['id']} killed by {row['test']}"
     if result.returncode != 0:
         return False, f"{row['id']} did not build or its test did not run, so it is not killed"
+    if row["waiver"].startswith("equivalent"):
+        return True, f"{row['id']} survived, proved {row['waiver']}"
     if row["waiver"]:
         return True, f"{row['id']} survived, waived: {row['waiver']}"
     return False, f"{row['id']} SURVIVED {row['test']}"

@@ -46,3 +46,11 @@ test-fe-sections: $(FE_SECTIONS_SIM)
 .PHONY: fe-filters
 fe-filters: pyenv
 	$(PY) $(IW_ROOT)/scripts/gen_filters.py
+
+# mutant M27 only changes second_q while first_q is invalid or has failed, shown by an equivalence run
+FORMAL_JOBS += equiv-fe-m27
+
+.PHONY: equiv-fe-m27
+equiv-fe-m27: pyenv
+	$(PY) $(IW_ROOT)/dv/chest/equiv/mutant_equiv.py --row M27 --eqy $(IW_ROOT)/dv/fe/equiv/m27.eqy \
+	  --work $(BUILD)/equiv/M27 --timeout 1200
