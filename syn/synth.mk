@@ -84,4 +84,7 @@ synth-unit: flow-home
 	IW_REPORT=$(SYN_BUILD)/unit_$(SYN_UNIT)_report.txt IW_STAGE=synth \
 	  $(SYN_UNIT_ORFS) RUN_SCRIPT=$(IW_ROOT)/syn/timing.tcl run > $(SYN_BUILD)/unit_$(SYN_UNIT)_timing.log 2>&1 || \
 	  (tail -40 $(SYN_BUILD)/unit_$(SYN_UNIT)_timing.log; echo "RESULT synth-$(SYN_UNIT) FAIL timing"; exit 1)
-	grep -E '^(MEASURED|RESULT) ' $(SYN_BUILD)/unit_$(SYN_UNIT)_timing.log
+	grep -E '^RESULT ' $(SYN_BUILD)/unit_$(SYN_UNIT)_timing.log
+	@# the per-unit table attributes only the top module's own cells, so the worst endpoint is printed apart
+	@awk 'NR > 4 && NF { print "MEASURED synth-$(SYN_UNIT) worst endpoint slack " $$1 " ns at " $$NF; exit }' \
+	  $(SYN_BUILD)/unit_$(SYN_UNIT)_report.txt
