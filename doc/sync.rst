@@ -225,9 +225,9 @@ accumulator, a 32-bit register phi in units of 2^-32 turn:
 
    \phi_j = \phi_{j-1} + W, \qquad y[j] = x[j]\, e^{-j 2 \pi \phi_j / 2^{32}}
 
-phi is cleared at a detection. The word W = W_frac + freq_loop is loaded at
-p = 0 of every period and held until the next, so a new word never takes
-effect inside a window. At a detection W_frac is loaded in time for p = 0 of
+phi is cleared at a detection. The word W = W_frac + freq_loop is summed a
+clock ahead, loaded at p = 0 of every period and held until the next, so a
+new word never takes effect inside a window. At a detection W_frac is loaded in time for p = 0 of
 R, so all of R is derotated by the new word.
 
 The rotation is a CORDIC with a quarter-turn pre-rotation by the two top bits
@@ -262,9 +262,13 @@ States
      - S and R of every frame are checked, loops run
 
 A restart of carrier c (restart_i[c], with cfg_i and epoch_i already new)
-clears every state of the carrier, the bin shift and the status. A restart
-request (restart_req_o) stops the framer at once and leaves the carrier in
-search, where it ignores detections until restart_i arrives.
+clears every state of the carrier, the bin shift and the status. restart_i is
+registered before it reaches the state, so the clear takes effect one clock
+after the pulse and the status shows the old carrier for that clock. No item
+of the old epoch is passed on in between, because the epoch compares in the
+correlator, framer and loops drop such items from the restart clock on. A
+restart request (restart_req_o) stops the framer at once and leaves the
+carrier in search, where it ignores detections until restart_i arrives.
 
 Checks in track
 ~~~~~~~~~~~~~~~
@@ -425,7 +429,15 @@ corrections from R. It is left out of win_offset, because such a correction
 changes the estimate and not the window, which moves only through the slips
 that follow.
 
-A period start and a measurement in the same clock are applied in that order.
+The variable shifts of a measurement take a clock of their own, so tau, rho,
+I and F change three clocks after the meas_i pulse. The epoch is compared
+only on entry, because a restart that arrives while a measurement is in
+flight clears the carrier one clock after the update. The step
+tau += rho - s is applied one clock after the period start reaches the
+loops, with rho read at its arrival. A step and a measurement of one carrier
+in the same clock are both applied. These delays are small against the two
+to four symbols that a measurement already lags its symbol.
+
 A step moves the window and tau by the same amount, win_offset follows it,
 and iw_chest removes it from later measurements, so neither loop sees a
 jump. win_offset is the negative of tau - K because tau is the delay of the

@@ -43,10 +43,22 @@ module iw_sync
   period_evt_t period;
   logic ref_start;
   carrier_t ref_carrier;
+  logic [NumCarriers-1:0] restart_q;
 
   always_comb begin
     for (int c = 0; c < NumCarriers; c++) begin
       threshold[c] = cfg_i[c].det_threshold;
+    end
+  end
+
+  // The restart pulse is registered before it fans out to the state of its carrier, and only the
+  // correlator's sample counters take it unregistered. Items of the old epoch are already dropped by
+  // the epoch compare in the restart clock, so clearing one clock later changes no output item.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q <= '0;
+    end else begin
+      restart_q <= restart_i;
     end
   end
 
@@ -65,7 +77,7 @@ module iw_sync
   iw_sync_vector u_vector (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .restart_i     (restart_i),
+      .restart_i     (restart_q),
       .req_valid_i   (vec_req),
       .req_carrier_i (vec_carrier),
       .req_re_i      (vec_re),
@@ -82,7 +94,7 @@ module iw_sync
       .row_i           (corr_row),
       .cfg_i           (cfg_i),
       .plan_i          (plan_i),
-      .restart_i       (restart_i),
+      .restart_i       (restart_q),
       .epoch_i         (epoch_i),
       .theta_valid_i   (theta_valid),
       .theta_carrier_i (theta_carrier),

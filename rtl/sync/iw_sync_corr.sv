@@ -18,6 +18,11 @@ module iw_sync_corr
   typedef logic [2*CorrSampleW-1:0] power_t;
 
   typedef struct packed {
+    corr_sample_t re;
+    corr_sample_t im;
+  } corr_cplx_t;
+
+  typedef struct packed {
     logic valid;
     carrier_t carrier;
     epoch_t epoch;
@@ -34,6 +39,18 @@ module iw_sync_corr
     end
     return corr_sample_t'(rounded);
   endfunction
+
+  // The sample counters take restart_i as it comes, because a sample in the restart clock already
+  // counts as the carrier's first. Every later stage clears from the registered copy.
+  logic [NumCarriers-1:0] restart_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q <= '0;
+    end else begin
+      restart_q <= restart_i;
+    end
+  end
 
   // sample counters and write pointers
   logic [CountW-1:0] count_q[NumCarriers];
@@ -114,7 +131,8 @@ module iw_sync_corr
   end
 
   // products of new, middle and oldest sample
-  cplx_t s3_old_q, s4_old_q, s4_mid_q, s4_new_q;
+  cplx_t s3_old_q, s4_old_q, mid_read;
+  corr_cplx_t s4_new_q, s4_mid_q, s4_old_narrow_q;
   logic s4_valid_q;
   carrier_t s4_carrier_q;
   epoch_t s4_epoch_q;
@@ -129,26 +147,34 @@ module iw_sync_corr
   end
 
   always_ff @(posedge clk_i) begin
-    s3_old_q     <= cplx_t'(ram_rdata[s2_q.carrier]);
-    s4_old_q     <= s3_old_q;
-    s4_mid_q     <= cplx_t'(ram_rdata[s3_q.carrier]);
-    s4_new_q     <= s3_q.data;
-    s4_carrier_q <= s3_q.carrier;
-    s4_epoch_q   <= s3_q.epoch;
-    s4_count_q   <= s3_q.count;
+    s3_old_q           <= cplx_t'(ram_rdata[s2_q.carrier]);
+    s4_old_q           <= s3_old_q;
+    s4_carrier_q       <= s3_q.carrier;
+    s4_epoch_q         <= s3_q.epoch;
+    s4_count_q         <= s3_q.count;
+
+    // narrowed and masked a stage ahead of the products
+    s4_new_q.re        <= narrow(s3_q.data.re);
+    s4_new_q.im        <= narrow(s3_q.data.im);
+    s4_mid_q.re        <= (s3_q.count >= CountW'(HalfLen)) ? narrow(mid_read.re) : '0;
+    s4_mid_q.im        <= (s3_q.count >= CountW'(HalfLen)) ? narrow(mid_read.im) : '0;
+    s4_old_narrow_q.re <= (s3_q.count >= CountW'(FftN)) ? narrow(s3_old_q.re) : '0;
+    s4_old_narrow_q.im <= (s3_q.count >= CountW'(FftN)) ? narrow(s3_old_q.im) : '0;
   end
+
+  assign mid_read = cplx_t'(ram_rdata[s3_q.carrier]);
 
   corr_sample_t new_re, new_im, mid_re, mid_im, old_re, old_im;
   prod_t in_re, in_im, out_re, out_im;
   power_t in_pow, mid_pow, out_pow;
 
   always_comb begin
-    new_re  = narrow(s4_new_q.re);
-    new_im  = narrow(s4_new_q.im);
-    mid_re  = s4_count_q >= CountW'(HalfLen) ? narrow(s4_mid_q.re) : '0;
-    mid_im  = s4_count_q >= CountW'(HalfLen) ? narrow(s4_mid_q.im) : '0;
-    old_re  = s4_count_q >= CountW'(FftN) ? narrow(s4_old_q.re) : '0;
-    old_im  = s4_count_q >= CountW'(FftN) ? narrow(s4_old_q.im) : '0;
+    new_re  = s4_new_q.re;
+    new_im  = s4_new_q.im;
+    mid_re  = s4_mid_q.re;
+    mid_im  = s4_mid_q.im;
+    old_re  = s4_old_narrow_q.re;
+    old_im  = s4_old_narrow_q.im;
     in_re   = prod_t'(new_re * mid_re) + prod_t'(new_im * mid_im);
     in_im   = prod_t'(new_im * mid_re) - prod_t'(new_re * mid_im);
     out_re  = prod_t'(mid_re * old_re) + prod_t'(mid_im * old_im);
@@ -203,9 +229,21 @@ module iw_sync_corr
   // running sums
   logic signed [CorrW-1:0] sum_re_q[NumCarriers], sum_im_q[NumCarriers];
   logic [EnergyW-1:0] energy_q[NumCarriers], energy_new_q[NumCarriers];
+  logic signed [CorrW-1:0] sum_re_next[NumCarriers], sum_im_next[NumCarriers];
+  logic [EnergyW-1:0] energy_next[NumCarriers], energy_new_next[NumCarriers];
   logic s6_live;
 
-  assign s6_live = s6_q.valid && (s6_q.epoch == epoch_i[s6_q.carrier]) && !restart_i[s6_q.carrier];
+  // one adder set per carrier, so the carrier select follows the adders
+  always_comb begin
+    for (int c = 0; c < NumCarriers; c++) begin
+      sum_re_next[c] = sum_re_q[c] + CorrW'(s6_dp_re_q);
+      sum_im_next[c] = sum_im_q[c] + CorrW'(s6_dp_im_q);
+      energy_next[c] = energy_q[c] + EnergyW'(s6_de_q);
+      energy_new_next[c] = energy_new_q[c] + EnergyW'(s6_de_new_q);
+    end
+  end
+
+  assign s6_live = s6_q.valid && (s6_q.epoch == epoch_i[s6_q.carrier]) && !restart_q[s6_q.carrier];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,7 +255,7 @@ module iw_sync_corr
       end
     end else begin
       for (int c = 0; c < NumCarriers; c++) begin
-        if (restart_i[c]) begin
+        if (restart_q[c]) begin
           sum_re_q[c] <= '0;
           sum_im_q[c] <= '0;
           energy_q[c] <= '0;
@@ -225,10 +263,10 @@ module iw_sync_corr
         end
       end
       if (s6_live) begin
-        sum_re_q[s6_q.carrier] <= sum_re_q[s6_q.carrier] + CorrW'(s6_dp_re_q);
-        sum_im_q[s6_q.carrier] <= sum_im_q[s6_q.carrier] + CorrW'(s6_dp_im_q);
-        energy_q[s6_q.carrier] <= energy_q[s6_q.carrier] + EnergyW'(s6_de_q);
-        energy_new_q[s6_q.carrier] <= energy_new_q[s6_q.carrier] + EnergyW'(s6_de_new_q);
+        sum_re_q[s6_q.carrier] <= sum_re_next[s6_q.carrier];
+        sum_im_q[s6_q.carrier] <= sum_im_next[s6_q.carrier];
+        energy_q[s6_q.carrier] <= energy_next[s6_q.carrier];
+        energy_new_q[s6_q.carrier] <= energy_new_next[s6_q.carrier];
       end
     end
   end
@@ -287,10 +325,10 @@ module iw_sync_corr
   end
 
   always_ff @(posedge clk_i) begin
-    s7_p_re_q <= sum_re_q[s6_q.carrier] + CorrW'(s6_dp_re_q);
-    s7_p_im_q <= sum_im_q[s6_q.carrier] + CorrW'(s6_dp_im_q);
-    s7_e_q <= energy_q[s6_q.carrier] + EnergyW'(s6_de_q);
-    s7_e_new_q <= energy_new_q[s6_q.carrier] + EnergyW'(s6_de_new_q);
+    s7_p_re_q <= sum_re_next[s6_q.carrier];
+    s7_p_im_q <= sum_im_next[s6_q.carrier];
+    s7_e_q <= energy_next[s6_q.carrier];
+    s7_e_new_q <= energy_new_next[s6_q.carrier];
 
     s8_p_re_q <= s7_p_re_q;
     s8_p_im_q <= s7_p_im_q;
@@ -339,7 +377,7 @@ module iw_sync_corr
   logic close_run, abandon_run;
 
   assign s11_live = s11_q.valid && (s11_q.epoch == epoch_i[s11_q.carrier]) &&
-      !restart_i[s11_q.carrier];
+      !restart_q[s11_q.carrier];
   assign rc = s11_q.carrier;
   assign next_len = run_len_q[rc] + 1'b1;
   assign next_gap = run_gap_q[rc] + 1'b1;
@@ -360,7 +398,7 @@ module iw_sync_corr
       row_o <= '0;
     end else begin
       for (int c = 0; c < NumCarriers; c++) begin
-        if (restart_i[c]) begin
+        if (restart_q[c]) begin
           run_open_q[c] <= 1'b0;
         end
       end

@@ -51,7 +51,9 @@ module iw_sync_framer
   logic open_q[NumCarriers];
   logic [WinOffW-1:0] win_off_q[NumCarriers];
   logic [FreqWordW-1:0] word_q[NumCarriers];
-  logic [FreqWordW-1:0] phase_q[NumCarriers];
+  logic [FreqWordW-1:0] word_next_q[NumCarriers];
+  // phase kept negated, as the derotator takes it
+  logic [FreqWordW-1:0] angle_q[NumCarriers];
   logic signed [ThetaW-1:0] theta_q[NumCarriers];
   bin_shift_t shift_q[NumCarriers];
   logic [3:0] fails_q[NumCarriers];
@@ -61,6 +63,7 @@ module iw_sync_framer
   // row of one carrier
   carrier_t rc;
   logic row_live;
+  logic row_current[NumCarriers];
   logic row_framing;
   logic row_end;
   step_t row_step;
@@ -69,19 +72,35 @@ module iw_sync_framer
   logic [DataIdxW-1:0] index_d;
   logic [FrameW-1:0] frame_d;
   logic [WinOffW-1:0] win_off_d;
-  logic [FreqWordW-1:0] word_d, phase_d;
+  logic [FreqWordW-1:0] word_d, angle_d;
   logic first_d, last_d, emit_d, open_d;
   logic new_frame;
-  logic signed [PosW:0] check_dist;
   logic check_pass, check_fail, ref_timeout;
   logic detect_take;
 
   assign rc = row_i.carrier;
-  assign row_live = row_i.valid && (row_i.epoch == epoch_i[rc]) && !restart_i[rc];
+  assign row_live = row_i.valid && row_current[rc] && !restart_i[rc];
   assign row_framing = row_live && ((state_q[rc] == SyncAcquire) || (state_q[rc] == SyncTrack));
   assign detect_take = row_live && (state_q[rc] == SyncSearch) && !blocked_q[rc] && row_i.detect;
   assign row_end = pos_q[rc] == pos_t'(PeriodEnd);
   assign row_step = row_end ? step_i[rc] : '0;
+
+  // per-carrier adders, so the row's carrier selects their results
+  logic [FreqWordW-1:0] angle_hold[NumCarriers], angle_load[NumCarriers];
+  logic [WinOffW-1:0] frac_neg[NumCarriers];
+  logic limit_now[NumCarriers];
+  logic last_data[NumCarriers];
+
+  always_comb begin
+    for (int c = 0; c < NumCarriers; c++) begin
+      row_current[c] = row_i.epoch == epoch_i[c];
+      last_data[c] = index_q[c] + 1'b1 >= cfg_i[c].n_data;
+      angle_hold[c] = angle_q[c] - word_q[c];
+      angle_load[c] = angle_q[c] - word_next_q[c];
+      frac_neg[c] = -win_frac_i[c];
+      limit_now[c] = limit_hit(fails_q[c], cfg_i[c].fail_limit);
+    end
+  end
 
   always_comb begin
     kind_d = kind_q[rc];
@@ -101,7 +120,7 @@ module iw_sync_framer
           index_d = '0;
         end
         default: begin
-          if (index_q[rc] + 1'b1 >= cfg_i[rc].n_data) begin
+          if (last_data[rc]) begin
             kind_d = SymS;
             index_d = '0;
             frame_d = frame_q[rc] + 1'b1;
@@ -114,31 +133,47 @@ module iw_sync_framer
 
       // a slip stretches or shortens the period before the window
       pos_d  = -pos_t'(row_step);
-      word_d = theta_word(theta_q[rc]) + freq_i[rc];
+      word_d = word_next_q[rc];
     end
-    phase_d = phase_q[rc] + word_d;
+    angle_d = row_end ? angle_load[rc] : angle_hold[rc];
     first_d = pos_d == pos_t'(WinStart);
     last_d = pos_d == pos_t'(WinEnd);
     emit_d = first_d || (open_q[rc] && (pos_d > pos_t'(WinStart)) && (pos_d <= pos_t'(WinEnd)));
     open_d = first_d ? 1'b1 : (last_d ? 1'b0 : open_q[rc] && !row_end);
     // the loop's tau falls by one when a slip moves the window later, so the offset is its negative
-    win_off_d = first_d ? -win_frac_i[rc] : win_off_q[rc];
+    win_off_d = first_d ? frac_neg[rc] : win_off_q[rc];
   end
 
   function automatic logic [FreqWordW-1:0] theta_word(logic signed [ThetaW-1:0] theta);
     return FreqWordW'($signed(theta)) << 7;
   endfunction
 
-  // s check against the expected plateau center
-  assign check_dist = (PosW + 1)'(pos_d) - (PosW + 1)'(CheckCenter) - (PosW + 1)'(row_i.age);
-  assign check_pass = row_framing && (state_q[rc] == SyncTrack) && check_q[rc] && (kind_d == SymS) &&
-      row_i.detect && (check_dist <= $signed(
+  // s check against the expected plateau center, both positions computed ahead of the period end
+  pos_t pos_run;
+  logic signed [PosW:0] dist_run, dist_end;
+  logic near_run, near_end, check_near, kind_s;
+
+  assign pos_run = pos_q[rc] + 1'b1;
+  assign dist_run = (PosW + 1)'(pos_run) - (PosW + 1)'(CheckCenter) - (PosW + 1)'(row_i.age);
+  assign dist_end = (PosW + 1)'(-pos_t'(step_i[rc])) - (PosW + 1)'(CheckCenter) -
+      (PosW + 1)'(row_i.age);
+  assign near_run = (dist_run <= $signed(
       (PosW + 1)'(CheckTol)
-  )) && (check_dist >= -$signed(
+  )) && (dist_run >= -$signed(
       (PosW + 1)'(CheckTol)
   ));
-  assign check_fail = row_framing && (state_q[rc] == SyncTrack) && check_q[rc] && (kind_d == SymS) &&
-      !check_pass && last_d;
+  assign near_end = (dist_end <= $signed(
+      (PosW + 1)'(CheckTol)
+  )) && (dist_end >= -$signed(
+      (PosW + 1)'(CheckTol)
+  ));
+  assign check_near = row_end ? near_end : near_run;
+  assign kind_s = row_end ? new_frame : (kind_q[rc] == SymS);
+  assign check_pass = row_framing && (state_q[rc] == SyncTrack) && check_q[rc] && kind_s &&
+      row_i.detect && check_near;
+  // the window's last sample never follows a period end, so S and the position come from the state
+  assign check_fail = row_framing && (state_q[rc] == SyncTrack) && check_q[rc] &&
+      (kind_q[rc] == SymS) && (pos_q[rc] == pos_t'(WinEnd - 1)) && !check_pass;
   assign ref_timeout = row_framing && new_frame && ref_wait_q[rc];
 
   // integer offset results wait one clock when they meet a row of their carrier
@@ -181,7 +216,8 @@ module iw_sync_framer
         open_q[c] <= 1'b0;
         win_off_q[c] <= '0;
         word_q[c] <= '0;
-        phase_q[c] <= '0;
+        word_next_q[c] <= '0;
+        angle_q[c] <= '0;
         theta_q[c] <= '0;
         shift_q[c] <= '0;
         fails_q[c] <= '0;
@@ -212,7 +248,7 @@ module iw_sync_framer
       derot_o.tag.bin_shift <= '0;
       derot_o.tag.first <= first_d;
       derot_o.tag.last <= last_d;
-      derot_o.angle <= AngleW'((~phase_d + 1'b1) >> (FreqWordW - AngleW));
+      derot_o.angle <= AngleW'(angle_d >> (FreqWordW - AngleW));
       derot_o.data <= row_i.data;
       period_o.carrier <= rc;
       period_o.step <= row_step;
@@ -243,7 +279,7 @@ module iw_sync_framer
         frame_q[rc] <= '0;
         open_q[rc] <= 1'b0;
         word_q[rc] <= '0;
-        phase_q[rc] <= '0;
+        angle_q[rc] <= '0;
         fails_q[rc] <= '0;
         ref_wait_q[rc] <= 1'b0;
         check_q[rc] <= 1'b0;
@@ -260,7 +296,7 @@ module iw_sync_framer
         open_q[rc] <= open_d;
         win_off_q[rc] <= win_off_d;
         word_q[rc] <= word_d;
-        phase_q[rc] <= phase_d;
+        angle_q[rc] <= angle_d;
         derot_o.valid <= emit_d;
         period_o.valid <= row_end;
         slip_o[rc] <= row_step != '0;
@@ -289,7 +325,7 @@ module iw_sync_framer
         end else if (check_fail || (ref_timeout && (state_q[rc] == SyncTrack))) begin
           check_q[rc] <= 1'b0;
           fails_q[rc] <= fails_q[rc] + 1'b1;
-          if (limit_hit(fails_q[rc], cfg_i[rc].fail_limit)) begin
+          if (limit_now[rc]) begin
             state_q[rc] <= SyncSearch;
             blocked_q[rc] <= 1'b1;
             lock_loss_o[rc] <= 1'b1;
@@ -318,7 +354,7 @@ module iw_sync_framer
             restart_req_o[sc] <= 1'b1;
           end else begin
             fails_q[sc] <= fails_q[sc] + 1'b1;
-            if (limit_hit(fails_q[sc], cfg_i[sc].fail_limit)) begin
+            if (limit_now[sc]) begin
               state_q[sc] <= SyncSearch;
               blocked_q[sc] <= 1'b1;
               lock_loss_o[sc] <= 1'b1;
@@ -326,6 +362,11 @@ module iw_sync_framer
             end
           end
         end
+      end
+
+      // next period's word, a clock ahead of its use
+      for (int c = 0; c < NumCarriers; c++) begin
+        word_next_q[c] <= theta_word(theta_q[c]) + freq_i[c];
       end
 
       // fractional offset

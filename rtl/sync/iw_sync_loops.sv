@@ -49,12 +49,13 @@ module iw_sync_loops
     end
   end
 
+  // measurement terms
   logic meas_live;
   carrier_t mc;
   loop_t phase_err, delay_err, ref_err;
 
   assign mc = meas_q.carrier;
-  assign meas_live = meas_q.valid && track_i[mc] && (meas_q.epoch == epoch_i[mc]) && !clear_i[mc];
+  assign meas_live = meas_q.valid && track_i[mc] && (meas_q.epoch == epoch_i[mc]);
   assign phase_err = loop_t'(meas_q.phase_inc) <<< PhaseGain;
   // iw_chest reports delays as phase slopes, so a later signal reads negative
   assign delay_err = -(loop_t'($signed(meas_q.delay)) <<< DelayScale);
@@ -62,6 +63,55 @@ module iw_sync_loops
       meas_q.delay
   )) - loop_t'(RefLead)) <<< DelayScale) - tau_ref_q[mc];
 
+  // The variable shifts of a measurement take their own clock before the loop update. A restart
+  // that falls between the two clocks clears the carrier one clock after the update, so the epoch
+  // is not compared again.
+  logic term_valid_q;
+  carrier_t term_carrier_q;
+  logic term_ref_q;
+  loop_t tau_term_q, rho_term_q, integ_term_q, prop_term_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_valid_q <= 1'b0;
+      term_carrier_q <= '0;
+      term_ref_q <= 1'b0;
+    end else begin
+      term_valid_q <= meas_live && !clear_i[mc];
+      term_carrier_q <= mc;
+      term_ref_q <= meas_q.from_ref;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (meas_q.from_ref) begin
+      tau_term_q <= ref_err;
+    end else begin
+      tau_term_q <= shift_path(delay_err, cfg_i[mc].time_kp_shift);
+    end
+    rho_term_q   <= shift_path(delay_err, cfg_i[mc].time_ki_shift);
+    integ_term_q <= shift_path(phase_err, cfg_i[mc].freq_ki_shift);
+    prop_term_q  <= shift_path(phase_err, cfg_i[mc].freq_kp_shift);
+  end
+
+  // window steps, one clock after the period start
+  logic step_valid_q;
+  carrier_t step_carrier_q;
+  loop_t step_term_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_valid_q <= 1'b0;
+      step_carrier_q <= '0;
+      step_term_q <= '0;
+    end else begin
+      step_valid_q <= period_i.valid && !clear_i[period_i.carrier];
+      step_carrier_q <= period_i.carrier;
+      step_term_q <= rho_q[period_i.carrier] - (loop_t'(period_i.step) <<< LoopFracW);
+    end
+  end
+
+  // loop update, the clear of a carrier wins
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int c = 0; c < NumCarriers; c++) begin
@@ -74,29 +124,24 @@ module iw_sync_loops
       end
     end else begin
       for (int c = 0; c < NumCarriers; c++) begin
-        loop_t tau_d;
-        tau_d = tau_q[c];
-
-        // period start first, then the measurement
-        if (period_i.valid && (period_i.carrier == carrier_t'(c))) begin
-          tau_d = tau_d + rho_q[c] - (loop_t'(period_i.step) <<< LoopFracW);
+        loop_t step_add;
+        loop_t meas_add;
+        step_add = '0;
+        meas_add = '0;
+        if (step_valid_q && (step_carrier_q == carrier_t'(c))) begin
+          step_add = step_term_q;
         end
-        if (meas_live && (mc == carrier_t'(c))) begin
-          if (meas_q.from_ref) begin
-            tau_d = tau_d + ref_err;
-            jump_q[c] <= jump_q[c] + ref_err;
+        if (term_valid_q && (term_carrier_q == carrier_t'(c))) begin
+          meas_add = tau_term_q;
+          if (term_ref_q) begin
+            jump_q[c] <= jump_q[c] + tau_term_q;
           end else begin
-            tau_d = tau_d + shift_path(delay_err, cfg_i[c].time_kp_shift);
-            rho_q[c] <= rho_q[c] + shift_path(delay_err, cfg_i[c].time_ki_shift);
-            integ_q[c] <= integ_q[c] + shift_path(phase_err, cfg_i[c].freq_ki_shift);
-            freq_q[c] <= integ_q[c] + shift_path(
-                phase_err, cfg_i[c].freq_ki_shift
-            ) + shift_path(
-                phase_err, cfg_i[c].freq_kp_shift
-            );
+            rho_q[c]   <= rho_q[c] + rho_term_q;
+            integ_q[c] <= integ_q[c] + integ_term_q;
+            freq_q[c]  <= integ_q[c] + integ_term_q + prop_term_q;
           end
         end
-        tau_q[c] <= tau_d;
+        tau_q[c] <= tau_q[c] + step_add + meas_add;
         if (ref_start_i && (ref_carrier_i == carrier_t'(c))) begin
           tau_ref_q[c] <= tau_q[c];
         end

@@ -142,11 +142,8 @@ module iw_sync_rsearch
 
   always_comb begin
     for (int s = 0; s < NumCandidates; s++) begin
-      seg_t base_re, base_im;
-      base_re   = b2_first_q ? '0 : acc_re_q[s];
-      base_im   = b2_first_q ? '0 : acc_im_q[s];
-      sum_re[s] = base_re + seg_t'(b2_rr_q[s]) + seg_t'(b2_ii_q[s]);
-      sum_im[s] = base_im + seg_t'(b2_ir_q[s]) - seg_t'(b2_ri_q[s]);
+      sum_re[s] = acc_re_q[s] + seg_t'(b2_rr_q[s]) + seg_t'(b2_ii_q[s]);
+      sum_im[s] = acc_im_q[s] + seg_t'(b2_ir_q[s]) - seg_t'(b2_ri_q[s]);
       closes[s] = b2_mod_q == 3'((2 * s) % 5);
     end
   end
@@ -161,14 +158,19 @@ module iw_sync_rsearch
 
   always_ff @(posedge clk_i) begin
     b3_first_q <= b2_first_q;
-    if (b2_valid_q) begin
-      for (int s = 0; s < NumCandidates; s++) begin
+
+    // the sums are cleared a clock ahead of a first row, to keep the mux off the adders
+    for (int s = 0; s < NumCandidates; s++) begin
+      if (b1_valid_q && b1_first_q) begin
+        acc_re_q[s] <= '0;
+        acc_im_q[s] <= '0;
+      end else if (b2_valid_q) begin
         acc_re_q[s] <= closes[s] ? '0 : sum_re[s];
         acc_im_q[s] <= closes[s] ? '0 : sum_im[s];
-        if (closes[s]) begin
-          b3_re_q <= sum_re[s];
-          b3_im_q <= sum_im[s];
-        end
+      end
+      if (b2_valid_q && closes[s]) begin
+        b3_re_q <= sum_re[s];
+        b3_im_q <= sum_im[s];
       end
     end
     b3_cand_q <= '0;
@@ -184,6 +186,17 @@ module iw_sync_rsearch
   logic signed [SquareInW-1:0] b3_sq_re, b3_sq_im;
   logic [2*SquareInW-1:0] b4_re_q, b4_im_q;
   score_t score_q[NumCandidates];
+
+  score_t b4_power;
+  score_t score_next[NumCandidates];
+
+  // one adder per candidate, so the candidate select follows the adders
+  always_comb begin
+    b4_power = score_t'(b4_re_q) + score_t'(b4_im_q);
+    for (int s = 0; s < NumCandidates; s++) begin
+      score_next[s] = (b4_first_q ? '0 : score_q[s]) + b4_power;
+    end
+  end
 
   assign b3_sq_re = SquareInW'(b3_re_q >>> SegmentShift);
   assign b3_sq_im = SquareInW'(b3_im_q >>> SegmentShift);
@@ -203,12 +216,12 @@ module iw_sync_rsearch
     b4_im_q <= (2 * SquareInW)'(b3_sq_im * b3_sq_im);
     if (b4_valid_q) begin
       for (int s = 0; s < NumCandidates; s++) begin
-        if (b4_first_q) begin
+        if (b4_cand_q == cand_t'(s)) begin
+          score_q[s] <= score_next[s];
+        end else if (b4_first_q) begin
           score_q[s] <= '0;
         end
       end
-      score_q[b4_cand_q] <= (b4_first_q ? '0 : score_q[b4_cand_q]) + score_t'(b4_re_q) +
-          score_t'(b4_im_q);
     end
   end
 
