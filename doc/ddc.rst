@@ -373,9 +373,21 @@ and a multiplexer, for the 13.0 ns clock. HB2 reads the delay line of the
 carrier in turn through a four-way multiplexer and writes each carrier's
 lines only when that carrier's HB1 delivers a sample.
 
-Assertions check that sample_o.carrier follows the slot counter, that no
-valid sample is given to a carrier whose plan was not ok, and that the
-output is never unknown.
+The multiplexer selects and line enables are not decoded from the slot
+counter, because one decoder would drive several thousand loads. Each tap
+has its own one-hot ring of four flops, reset to the slot counter's phase,
+and each HB1 operand has its own toggling real/imaginary select. The rings
+rotate on their own state, so synthesis keeps them as separate flops. Both
+halfbands multiply by the magnitude of each coefficient and apply the sign in
+the first adder stage, which keeps every constant multiplier at the few partial
+products of a positive constant. The phase accumulator is split into two
+16-bit halves with the upper half one clock behind, so nco_word passes only a
+16-bit adder before a register. The angle is taken from the upper half and a
+delayed copy of the lower half, which gives exactly p(n).
+
+Assertions check that sample_o.carrier follows the slot counter, that every
+ring and toggle matches the slot counter, that no valid sample is given to a
+carrier whose plan was not ok, and that the output is never unknown.
 
 Verification
 ------------

@@ -63,7 +63,9 @@ module iw_ddc
 
     assign hb1_first[c] = slot_q[0] == Parity;
 
-    iw_ddc_hb1 u_hb1 (
+    iw_ddc_hb1 #(
+        .FirstAtReset(!Parity)
+    ) u_hb1 (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .restart_i(restart_i[c]),
@@ -99,7 +101,8 @@ module iw_ddc
       end else begin
         run_count_d[c] = run_count_q[c] + RunCountW'(1);
       end
-      ready[c] = run_count_d[c] == RunCountW'(SettleClocks);
+      // same as run_count_d == SettleClocks, without the counter update on the path from run
+      ready[c] = run[c] && (run_count_q[c] >= RunCountW'(SettleClocks - 1));
     end
   end
 

@@ -2,7 +2,9 @@ module iw_ddc_hb1
   import iw_pkg::*;
   import iw_ddc_coef_pkg::*;
   import iw_ddc_pkg::*;
-(
+#(
+    parameter bit FirstAtReset = 1'b1
+) (
     input  logic      clk_i,
     input  logic      rst_ni,
     input  logic      restart_i,
@@ -29,7 +31,26 @@ module iw_ddc_hb1
   typedef logic signed [AccW-1:0] acc_t;
   typedef logic signed [Hb1W-1:0] out_t;
 
+  logic [Hb1Taps-1:0] select_re_q;
   mix_cplx_t line_q[LineLen];
+
+  // coefficient signs
+  function automatic int magnitude(int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  function automatic acc_t signed_pair(prod_t first, prod_t second, logic first_negative,
+                                       logic second_negative);
+    if (first_negative && second_negative) begin
+      return -acc_t'(first) - acc_t'(second);
+    end else if (first_negative) begin
+      return acc_t'(second) - acc_t'(first);
+    end else if (second_negative) begin
+      return acc_t'(first) - acc_t'(second);
+    end
+    return acc_t'(first) + acc_t'(second);
+  endfunction
+
   mix_t operand[Hb1Taps];
 
   pre_t pre_q[Hb1Half];
@@ -56,10 +77,20 @@ module iw_ddc_hb1
     end
   end
 
+  // copies of first_i, one per operand, that toggle on their own so that
+  // synthesis keeps them apart and the select fanout stays at one word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_re_q <= {Hb1Taps{FirstAtReset}};
+    end else begin
+      select_re_q <= ~select_re_q;
+    end
+  end
+
   // the imaginary part comes one clock later, so it is read one tap further on
   always_comb begin
     for (int k = 0; k < Hb1Taps; k++) begin
-      operand[k] = first_i ? line_q[k].re : line_q[k+1].im;
+      operand[k] = select_re_q[k] ? line_q[k].re : line_q[k+1].im;
     end
   end
 
@@ -71,18 +102,20 @@ module iw_ddc_hb1
     center_q <= operand[Center];
   end
 
-  // constant multiply
+  // constant multiply by the magnitude, because a negative constant
+  // sign-extended to the product width adds a partial product for nearly
+  // every bit. the sign is applied in the first adder stage.
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < Hb1Half; k++) begin
-      prod_q[k] <= prod_t'(pre_q[k]) * prod_t'(Hb1Side[k]);
+      prod_q[k] <= prod_t'(pre_q[k]) * prod_t'(magnitude(Hb1Side[k]));
     end
     center_prod_q <= prod_t'(center_q) * prod_t'(Hb1Center);
   end
 
   // adder tree with rounding
   always_ff @(posedge clk_i) begin
-    sum_q[0] <= acc_t'(prod_q[0]) + acc_t'(prod_q[1]);
-    sum_q[1] <= acc_t'(prod_q[2]) + acc_t'(prod_q[3]);
+    sum_q[0] <= signed_pair(prod_q[0], prod_q[1], Hb1Side[0] < 0, Hb1Side[1] < 0);
+    sum_q[1] <= signed_pair(prod_q[2], prod_q[3], Hb1Side[2] < 0, Hb1Side[3] < 0);
     sum_q[2] <= acc_t'(center_prod_q) + acc_t'(1 << (Shift - 1));
   end
 
@@ -116,5 +149,6 @@ module iw_ddc_hb1
   assign data_o.im = result_q;
 
   `IW_ASSERT_KNOWN(FirstKnown, first_i)
+  `IW_ASSERT(SelectMatchesFirst, select_re_q == {Hb1Taps{first_i}})
 
 endmodule

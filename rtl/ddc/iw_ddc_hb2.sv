@@ -49,11 +49,21 @@ module iw_ddc_hb2
     acc_t im;
   } acc_cplx_t;
 
+  typedef logic [NumCarriers-1:0] onehot_t;
+
+  localparam onehot_t EvenAtReset = onehot_t'(1) << (Hb2Depth % NumCarriers);
+  localparam onehot_t OddAtReset = onehot_t'(1) << ((Hb2Depth + 2) % NumCarriers);
+
   carrier_t even_carrier;
   carrier_t odd_carrier;
+  onehot_t even_line_sel_q[EvenLen-1];
+  onehot_t odd_line_sel_q[OddLen];
+  onehot_t tap_sel_q[EvenLen];
+  onehot_t center_sel_q;
   hb1_cplx_t even_q[NumCarriers][EvenLen-1];
   hb1_cplx_t odd_q[NumCarriers][OddLen];
   hb1_cplx_t tap[EvenLen];
+  hb1_cplx_t center;
 
   pre_cplx_t pre_q[Hb2Half];
   hb1_cplx_t center_q;
@@ -64,10 +74,71 @@ module iw_ddc_hb2
   acc_cplx_t acc_q;
   carrier_t carrier_q[Depth];
 
+  // coefficient signs
+  function automatic int magnitude(int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  function automatic logic [Products-1:0] negative_taps();
+    logic [Products-1:0] flags;
+    for (int k = 0; k < Hb2Half; k++) begin
+      flags[k] = Hb2Side[k] < 0;
+    end
+    flags[Hb2Half] = Hb2Center < 0;
+    return flags;
+  endfunction
+
+  localparam logic [Products-1:0] Negative = negative_taps();
+
+  function automatic acc_t signed_pair(prod_t first, prod_t second, logic first_negative,
+                                       logic second_negative);
+    if (first_negative && second_negative) begin
+      return -acc_t'(first) - acc_t'(second);
+    end else if (first_negative) begin
+      return acc_t'(second) - acc_t'(first);
+    end else if (second_negative) begin
+      return acc_t'(first) - acc_t'(second);
+    end
+    return acc_t'(first) + acc_t'(second);
+  endfunction
+
   // carrier c delivers its even sample while carrier c + 2 delivers its odd one,
   // timed so that the result of carrier c leaves in slot c
   assign even_carrier = slot_i + carrier_t'(Hb2Depth);
   assign odd_carrier  = even_carrier + carrier_t'(2);
+
+  // one-hot carrier selects, one ring per tap to keep each flop's fanout near
+  // one word. every ring rotates on its own state, so synthesis cannot merge
+  // them back into one decoder of the slot counter.
+  function automatic onehot_t rotate(onehot_t value);
+    return {value[NumCarriers-2:0], value[NumCarriers-1]};
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < EvenLen - 1; k++) begin
+        even_line_sel_q[k] <= EvenAtReset;
+      end
+      for (int k = 0; k < OddLen; k++) begin
+        odd_line_sel_q[k] <= OddAtReset;
+      end
+      for (int k = 0; k < EvenLen; k++) begin
+        tap_sel_q[k] <= EvenAtReset;
+      end
+      center_sel_q <= EvenAtReset;
+    end else begin
+      for (int k = 0; k < EvenLen - 1; k++) begin
+        even_line_sel_q[k] <= rotate(even_line_sel_q[k]);
+      end
+      for (int k = 0; k < OddLen; k++) begin
+        odd_line_sel_q[k] <= rotate(odd_line_sel_q[k]);
+      end
+      for (int k = 0; k < EvenLen; k++) begin
+        tap_sel_q[k] <= rotate(tap_sel_q[k]);
+      end
+      center_sel_q <= rotate(center_sel_q);
+    end
+  end
 
   // per-carrier delay lines, written only by their own carrier
   always_ff @(posedge clk_i) begin
@@ -79,15 +150,22 @@ module iw_ddc_hb2
         for (int k = 0; k < OddLen; k++) begin
           odd_q[c][k] <= '0;
         end
-      end else if (carrier_t'(c) == even_carrier) begin
-        even_q[c][0] <= data_i[c];
-        for (int k = 1; k < EvenLen - 1; k++) begin
-          even_q[c][k] <= even_q[c][k-1];
+      end else begin
+        if (even_line_sel_q[0][c]) begin
+          even_q[c][0] <= data_i[c];
         end
-      end else if (carrier_t'(c) == odd_carrier) begin
-        odd_q[c][0] <= data_i[c];
+        for (int k = 1; k < EvenLen - 1; k++) begin
+          if (even_line_sel_q[k][c]) begin
+            even_q[c][k] <= even_q[c][k-1];
+          end
+        end
+        if (odd_line_sel_q[0][c]) begin
+          odd_q[c][0] <= data_i[c];
+        end
         for (int k = 1; k < OddLen; k++) begin
-          odd_q[c][k] <= odd_q[c][k-1];
+          if (odd_line_sel_q[k][c]) begin
+            odd_q[c][k] <= odd_q[c][k-1];
+          end
         end
       end
     end
@@ -95,9 +173,22 @@ module iw_ddc_hb2
 
   // taps of the carrier in turn
   always_comb begin
-    tap[0] = data_i[even_carrier];
-    for (int k = 1; k < EvenLen; k++) begin
-      tap[k] = even_q[even_carrier][k-1];
+    for (int k = 0; k < EvenLen; k++) begin
+      tap[k] = '0;
+    end
+    center = '0;
+    for (int c = 0; c < NumCarriers; c++) begin
+      if (tap_sel_q[0][c]) begin
+        tap[0] = data_i[c];
+      end
+      for (int k = 1; k < EvenLen; k++) begin
+        if (tap_sel_q[k][c]) begin
+          tap[k] = even_q[c][k-1];
+        end
+      end
+      if (center_sel_q[c]) begin
+        center = odd_q[c][OddLen-1];
+      end
     end
   end
 
@@ -107,24 +198,26 @@ module iw_ddc_hb2
       pre_q[k].re <= pre_t'(tap[k].re) + pre_t'(tap[EvenLen-1-k].re);
       pre_q[k].im <= pre_t'(tap[k].im) + pre_t'(tap[EvenLen-1-k].im);
     end
-    center_q <= odd_q[even_carrier][OddLen-1];
+    center_q <= center;
   end
 
-  // constant multiply
+  // constant multiply by the magnitude, because a negative constant
+  // sign-extended to the product width adds a partial product for nearly
+  // every bit. the sign is applied in the first adder stage.
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < Hb2Half; k++) begin
-      prod_q[k].re <= prod_t'(pre_q[k].re) * prod_t'(Hb2Side[k]);
-      prod_q[k].im <= prod_t'(pre_q[k].im) * prod_t'(Hb2Side[k]);
+      prod_q[k].re <= prod_t'(pre_q[k].re) * prod_t'(magnitude(Hb2Side[k]));
+      prod_q[k].im <= prod_t'(pre_q[k].im) * prod_t'(magnitude(Hb2Side[k]));
     end
-    prod_q[Hb2Half].re <= prod_t'(center_q.re) * prod_t'(Hb2Center);
-    prod_q[Hb2Half].im <= prod_t'(center_q.im) * prod_t'(Hb2Center);
+    prod_q[Hb2Half].re <= prod_t'(center_q.re) * prod_t'(magnitude(Hb2Center));
+    prod_q[Hb2Half].im <= prod_t'(center_q.im) * prod_t'(magnitude(Hb2Center));
   end
 
   // adder tree, twelve to one, with rounding
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < 6; k++) begin
-      sum6_q[k].re <= acc_t'(prod_q[2*k].re) + acc_t'(prod_q[2*k+1].re);
-      sum6_q[k].im <= acc_t'(prod_q[2*k].im) + acc_t'(prod_q[2*k+1].im);
+      sum6_q[k].re <= signed_pair(prod_q[2*k].re, prod_q[2*k+1].re, Negative[2*k], Negative[2*k+1]);
+      sum6_q[k].im <= signed_pair(prod_q[2*k].im, prod_q[2*k+1].im, Negative[2*k], Negative[2*k+1]);
     end
   end
 
@@ -177,6 +270,19 @@ module iw_ddc_hb2
   assign data_o.im = saturate(acc_q.im);
   assign carrier_o = carrier_q[Depth-1];
 
+  for (genvar k = 0; k < EvenLen - 1; k++) begin : g_even_line_sel
+    `IW_ASSERT(EvenLineSelMatchesSlot, even_line_sel_q[k] == onehot_t'(1) << even_carrier)
+  end
+
+  for (genvar k = 0; k < OddLen; k++) begin : g_odd_line_sel
+    `IW_ASSERT(OddLineSelMatchesSlot, odd_line_sel_q[k] == onehot_t'(1) << odd_carrier)
+  end
+
+  for (genvar k = 0; k < EvenLen; k++) begin : g_tap_sel
+    `IW_ASSERT(TapSelMatchesSlot, tap_sel_q[k] == onehot_t'(1) << even_carrier)
+  end
+
+  `IW_ASSERT(CenterSelMatchesSlot, center_sel_q == onehot_t'(1) << even_carrier)
   `IW_ASSERT(EvenSampleArrives, valid_i[even_carrier])
   `IW_ASSERT(OddSampleArrives, valid_i[odd_carrier])
   `IW_ASSERT(TwoSamplesPerClock, $countones(valid_i) == 2)

@@ -17,10 +17,19 @@ module iw_ddc_mixer
   typedef logic signed [MixW-1:0] mix_t;
   typedef logic signed [AngleW-1:0] angle_t;
 
-  logic [FreqWordW-1:0] phase_q;
+  localparam int unsigned LowW = FreqWordW / 2;
+  localparam int unsigned HighW = FreqWordW - LowW;
+
+  logic [LowW-1:0] phase_low_q;
+  logic [LowW:0] low_sum;
+  logic carry_q;
+  logic [HighW-1:0] word_high_q;
+  logic restart_q;
+  logic [HighW-1:0] phase_high_q;
+  logic [AngleW-HighW-1:0] phase_low_delay_q;
   logic run;
   logic signed [FeW-1:0] sample_q;
-  logic [AngleW-1:0] angle_q;
+  logic [AngleW-1:0] angle;
   logic invert_q;
 
   logic [AngleW-1:0] rounded;
@@ -33,28 +42,50 @@ module iw_ddc_mixer
   logic invert_pipe_q[CordicStages+1];
   mix_cplx_t mix_q;
 
-  // phase accumulator
+  // phase accumulator, split so that nco_word passes only a 16-bit adder
+  // before a register. the upper half runs one clock behind and meets a
+  // delayed copy of the lower half in the cycle the angle is used.
+  assign low_sum = {1'b0, phase_low_q} + {1'b0, plan_i.nco_word[LowW-1:0]};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q <= '0;
-    end else if (restart_i) begin
-      phase_q <= '0;
+      phase_low_q       <= '0;
+      carry_q           <= 1'b0;
+      word_high_q       <= '0;
+      restart_q         <= 1'b0;
+      phase_high_q      <= '0;
+      phase_low_delay_q <= '0;
     end else begin
-      phase_q <= phase_q + plan_i.nco_word;
+      if (restart_i) begin
+        phase_low_q <= '0;
+        carry_q     <= 1'b0;
+      end else begin
+        phase_low_q <= low_sum[LowW-1:0];
+        carry_q     <= low_sum[LowW];
+      end
+      word_high_q <= plan_i.nco_word[FreqWordW-1-:HighW];
+      restart_q   <= restart_i;
+      if (restart_q) begin
+        phase_high_q <= '0;
+      end else begin
+        phase_high_q <= phase_high_q + word_high_q + HighW'(carry_q);
+      end
+      phase_low_delay_q <= phase_low_q[LowW-1-:AngleW-HighW];
     end
   end
 
+  assign angle = {phase_high_q, phase_low_delay_q};
+
   // input register
-  assign run = valid_i && plan_i.ok && !restart_i;
+  assign run   = valid_i && plan_i.ok && !restart_i;
 
   always_ff @(posedge clk_i) begin
     sample_q <= run ? signed'(data_i) : '0;
-    angle_q  <= phase_q[FreqWordW-1-:AngleW];
     invert_q <= plan_i.invert;
   end
 
   // quadrant, rounded to the nearest quarter turn
-  assign rounded  = angle_q + AngleW'(1 << (AngleW - 3));
+  assign rounded  = angle + AngleW'(1 << (AngleW - 3));
   assign quadrant = rounded[AngleW-1-:2];
   assign scaled   = mix_t'(sample_q) <<< GuardBits;
 
@@ -109,6 +140,6 @@ module iw_ddc_mixer
 
   assign mix_o = mix_q;
 
-  `IW_ASSERT_KNOWN(PhaseKnown, phase_q)
+  `IW_ASSERT_KNOWN(PhaseKnown, {phase_high_q, phase_low_q})
 
 endmodule

@@ -20,19 +20,26 @@ module iw_fft_delay #(
     localparam logic [PtrW-1:0] LastPtr = PtrW'(Len - 1);
 
     logic [PtrW-1:0] write_ptr_q;
+    logic [PtrW-1:0] next_ptr;
     logic [PtrW-1:0] read_ptr;
     logic primed_q;
     logic [Width+1:0] read_word;
+    logic read_valid_q;
+    logic read_first_q;
+    logic [Width-1:0] read_data_q;
 
-    // the word read now was written Len - 1 clocks ago and leaves the wrapper next clock
-    assign read_ptr = (write_ptr_q == LastPtr) ? '0 : write_ptr_q + 1'b1;
+    assign next_ptr = (write_ptr_q == LastPtr) ? '0 : write_ptr_q + 1'b1;
+
+    // the macro read takes most of a clock, so its word is registered once more
+    // and the ram is read one place further ahead to keep the delay at Len
+    assign read_ptr = (next_ptr == LastPtr) ? '0 : next_ptr + 1'b1;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         write_ptr_q <= '0;
         primed_q    <= 1'b0;
       end else begin
-        write_ptr_q <= read_ptr;
+        write_ptr_q <= next_ptr;
         if (write_ptr_q == LastPtr) begin
           primed_q <= 1'b1;
         end
@@ -53,12 +60,27 @@ module iw_fft_delay #(
         .rdata_o(read_word)
     );
 
-    // the ram holds no flags worth reading until every word has been written once
-    assign valid_o = primed_q && read_word[Width+1];
-    assign first_o = primed_q && read_word[Width];
-    assign data_o  = read_word[Width-1:0];
+    // read register
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_valid_q <= 1'b0;
+        read_first_q <= 1'b0;
+      end else begin
+        read_valid_q <= read_word[Width+1];
+        read_first_q <= read_word[Width];
+      end
+    end
 
-    `IW_ASSERT(ram_length_a, Len >= 2)
+    always_ff @(posedge clk_i) begin
+      read_data_q <= read_word[Width-1:0];
+    end
+
+    // the ram holds no flags worth reading until every word has been written once
+    assign valid_o = primed_q && read_valid_q;
+    assign first_o = primed_q && read_first_q;
+    assign data_o  = read_data_q;
+
+    `IW_ASSERT(ram_length_a, Len >= 3)
   end else begin : g_flop
     logic [  Len-1:0] valid_q;
     logic [  Len-1:0] first_q;
