@@ -48,16 +48,22 @@ Missed targets
        above).
 
    * - Setup timing at 76.8 MHz
-     - Not met in the one full synthesis made (``make synth``, slow corner,
-       before placement): iw_chest -41.24 ns (job setup from the queue head
-       to the engine registers), iw_sync -12.94 ns (restart and measurement
-       into the loop arithmetic), iw_ddc -2.63 ns (the slot counter's
-       fanout), iw_fft -0.57 ns (feedback-delay RAM read into the butterfly
-       mux). iw_fe was a placeholder in that run. Those paths still have to
-       be pipelined in the RTL.
+     - Not met. One full-design synthesis (``make synth``, slow corner, before
+       placement) gave iw_chest -41.24 ns, iw_sync -12.94 ns, iw_ddc
+       -2.63 ns and iw_fft -0.57 ns, with iw_eq (+4.76 ns) and iw_csr
+       (+4.04 ns) met and iw_fe still a placeholder. One pipelining pass
+       followed, measured unit by unit with ``make synth-unit``: iw_fft met
+       (+1.25 ns), iw_ddc -0.06 ns (15 endpoints, 14 of them the restart
+       input's fanout in the unit run), iw_sync -0.55 ns (16 endpoints in
+       the integer offset scores and the vectoring CORDIC), iw_chest -5.12 ns
+       in its last synthesized run (capture RAM read address, CORDIC shift,
+       measurement product; the final RTL was not synthesized again), and
+       iw_fe -11.68 ns (4,437 endpoints, stage-2 phase select into the
+       bandpass sections), which has had no pass yet.
    * - Size
-     - About 925,000 cells without the front end, mostly iw_chest, iw_ddc
-       and iw_sync (200,000 to 270,000 cells each).
+     - About 1.36 million cells: iw_fe 413,000, iw_chest 267,000, iw_ddc
+       262,000, iw_sync 226,000, iw_fft 135,000, iw_eq 43,000, iw_csr 12,000
+       (``make synth-unit``; iw_eq and iw_csr from ``make synth``).
 
 Features not yet built or not yet run
 -------------------------------------
