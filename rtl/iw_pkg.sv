@@ -115,8 +115,8 @@ package iw_pkg;
 
   // framed time-domain stream, useful part only
   typedef struct packed {
-    logic valid;
-    tag_t tag;
+    logic  valid;
+    tag_t  tag;
     cplx_t data;
   } sym_sample_t;
 
