@@ -57,11 +57,13 @@ Missed targets
        input's fanout in the unit run), iw_sync -0.55 ns (16 endpoints in
        the integer offset scores and the vectoring CORDIC), iw_chest -5.12 ns
        in its last synthesized run (capture RAM read address, CORDIC shift,
-       measurement product; the final RTL was not synthesized again), and
+       measurement product) with a pipelined job setup that broke the
+       retune case (an assertion on a lost reference sum) and was therefore
+       withdrawn, so the committed iw_chest is the one at -41.24 ns; and
        iw_fe -11.68 ns (4,437 endpoints, stage-2 phase select into the
        bandpass sections), which has had no pass yet.
    * - Size
-     - About 1.36 million cells: iw_fe 413,000, iw_chest 267,000, iw_ddc
+     - About 1.36 million cells: iw_fe 413,000, iw_chest 270,000, iw_ddc
        262,000, iw_sync 226,000, iw_fft 135,000, iw_eq 43,000, iw_csr 12,000
        (``make synth-unit``; iw_eq and iw_csr from ``make synth``).
 
