@@ -93,6 +93,11 @@ Features not yet built or not yet run
        finish in five minutes. The bounded depths that did finish are in the
        formal chapter.
 
+   * - Mutant M31 (iw_ddc first halfband saturation) is waived
+     - It survives ``make test-ddc-model-match``, because no DDC stimulus
+       drives the first halfband into negative saturation. A directed test
+       is still owed; this is the one waiver of the table.
+
 Weaknesses found and left
 -------------------------
 
