@@ -118,22 +118,28 @@ def draw(args):
     save(rows)
 
 
+def apply_row(lines, row):
+    """The lines with the row's fault applied, or None when its line no longer holds the text."""
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        return None
+    changed = list(lines)
+    changed[index] = changed[index].replace(row["old"], row["new"], 1)
+    return changed
+
+
 def run_one(root, row, timeout):
     work = os.path.join(root, "build", "mutants")
     copy = os.path.join(work, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(root, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    # links are copied as links, so a link to a build folder is never copied whole
+    shutil.copytree(root, copy, symlinks=True, ignore=shutil.ignore_patterns("build", ".git"))
     path = os.path.join(copy, row["file"])
     with open(path, encoding="utf-8") as handle:
-        lines = handle.readlines()
-    index = int(row["line"]) - 1
-    if index >= len(lines) or row["old"] not in lines[index]:
-        # the line may have moved since the draw; the nearest match within 40 lines is taken
-        matches = [i for i, text in enumerate(lines) if row["old"] in text and abs(i - index) <= 40]
-        if not matches:
-            return False, f"{row['id']} line gone: {row['file']}:{row['line']}"
-        index = min(matches, key=lambda i: abs(i - index))
-    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+        lines = apply_row(handle.readlines(), row)
+    # a moved line is not searched for, because a nearby twin of its text would be mutated instead
+    if lines is None:
+        return False, f"{row['id']} line gone: {row['file']}:{row['line']}"
     with open(path, "w", encoding="utf-8") as handle:
         handle.writelines(lines)
     env = dict(os.environ, IW_ROOT=copy, BUILD=os.path.join(copy, "build"),

@@ -36,13 +36,14 @@ def main():
     shutil.rmtree(args.work, ignore_errors=True)
     gate_dir = os.path.join(args.work, "gate")
     os.makedirs(gate_dir)
+    sys.path.insert(0, os.path.join(root, "scripts"))
+    from mutants import apply_row  # pylint: disable=import-outside-toplevel
+
     with open(os.path.join(root, row["file"]), encoding="utf-8") as handle:
-        lines = handle.readlines()
-    index = int(row["line"]) - 1
-    if index >= len(lines) or row["old"] not in lines[index]:
+        lines = apply_row(handle.readlines(), row)
+    if lines is None:
         print(f"RESULT {name} FAIL (line {row['file']}:{row['line']} no longer holds the row's text)")
         return 1
-    lines[index] = lines[index].replace(row["old"], row["new"], 1)
     gate = os.path.join(gate_dir, os.path.basename(row["file"]))
     with open(gate, "w", encoding="utf-8") as handle:
         handle.writelines(lines)
