@@ -2,6 +2,7 @@
 """Design the front-end allpass filters, quantize them and write iw_fe_coef_pkg.sv."""
 
 import argparse
+import itertools
 import shutil
 import subprocess
 import sys
@@ -11,103 +12,272 @@ from scipy import optimize
 
 # design edges, in 1/4096 of the stage input rate
 HB_PASS_EDGE = 927
-BP_HALF_TRANSITION = 86
 EDGE_UNIT = 4096
 COEF_FRAC_W = 14
 SECTIONS = 3
 TARGET_DOUBLE_DB = 78.0
 TARGET_QUANT_DB = 74.0
 
+# the fourth-band stopband beyond 3/8 is weighted so that a stage-1 bandpass adds little to a stage-2
+# halfband alias, which lands on the same output frequency
+FAR_WEIGHT = 3.0
+BP_WIDE = 160
+BP_STEPS = (160, 130, 110, 100, 94, 90, 88)
+BP_STARTS = 4
+
 # carrier half-bandwidth with offset margin, 7.275 MHz in 307.2 MHz / 2^32 units
 HALF_BAND_WORD = 101_711_872
+HALF_BAND = HALF_BAND_WORD / 2**32
+
+LP, BP, HP = 0, 1, 2
+NAMES = {LP: "LP", BP: "BP", HP: "HP"}
 
 
-def branch(coefs, step, w):
-    z = np.exp(-1j * w * step)
-    response = np.ones_like(w, dtype=complex)
-    for a in coefs:
-        response *= (a + z) / (1 + a * z)
-    return response
+def polyphase(coefs, w):
+    """Response of (1/M) sum_k z^-k A_k(z^M) and its gradient over the coefficients."""
+    count = len(coefs)
+    z = np.exp(-1j * w * count)
+    total = np.zeros(len(w), dtype=complex)
+    terms = []
+    for k, row in enumerate(coefs):
+        response = np.exp(-1j * w * k) / count
+        logs = []
+        for a in row:
+            section = (a + z) / (1 + a * z)
+            response = response * section
+            logs.append((1 - z * z) / ((1 + a * z) ** 2 * section))
+        total += response
+        terms.extend(response * log for log in logs)
+    return total, np.array(terms).T
 
 
-def halfband(coefs, w):
-    return 0.5 * (branch(coefs[0], 2, w) + np.exp(-1j * w) * branch(coefs[1], 2, w))
+def magnitude(coefs, w):
+    return np.abs(polyphase(coefs, w)[0])
 
 
-def fourthband(coefs, w):
-    total = 0
-    for k in range(4):
-        total = total + np.exp(-1j * w * k) * branch(coefs[k], 4, w)
-    return total / 4
+def minimax(x0, passband, stopband, weight, pass_floor, maxiter=400):
+    """Smallest weighted stopband peak with the passband held above pass_floor."""
+    shape = x0.shape
+    n = x0.size
+
+    def parts(v):
+        c = v[:-1].reshape(shape)
+        hs, gs = polyphase(c, stopband)
+        hp, gp = polyphase(c, passband)
+        ms, mp = np.abs(hs), np.abs(hp)
+        ds = np.real(np.conj(hs)[:, None] * gs) / ms[:, None]
+        dp = np.real(np.conj(hp)[:, None] * gp) / mp[:, None]
+        return ms, mp, ds, dp
+
+    def constraints(v):
+        ms, mp, _, _ = parts(v)
+        return np.concatenate([v[-1] - weight * ms, mp - pass_floor])
+
+    def jacobian(v):
+        _, _, ds, dp = parts(v)
+        top = np.hstack([-weight[:, None] * ds, np.ones((len(stopband), 1))])
+        bottom = np.hstack([dp, np.zeros((len(passband), 1))])
+        return np.vstack([top, bottom])
+
+    start = np.concatenate([x0.ravel(), [np.max(weight * magnitude(x0, stopband))]])
+    result = optimize.minimize(lambda v: v[-1], start, jac=lambda v: np.r_[np.zeros(n), 1.0],
+                               method="SLSQP",
+                               constraints=[{"type": "ineq", "fun": constraints, "jac": jacobian}],
+                               bounds=[(-0.999, 0.999)] * n + [(0, 1)],
+                               options={"maxiter": maxiter, "ftol": 1e-16})
+    return np.sort(result.x[:-1].reshape(shape), axis=1)
 
 
 def hb_grid(n):
     fp = HB_PASS_EDGE / EDGE_UNIT
-    return 2 * np.pi * np.linspace(0, fp, n), 2 * np.pi * np.linspace(0.5 - fp, 0.5, n)
+    stopband = 2 * np.pi * np.linspace(0.5 - fp, 0.5, n)
+    return 2 * np.pi * np.linspace(0, fp, n), stopband, np.ones(n)
 
 
-def bp_grid(n, d=None):
+def bp_grid(n, half_transition):
     # the prototype band around 3/8 aliases onto itself and needs no attenuation
-    d = BP_HALF_TRANSITION / EDGE_UNIT if d is None else d
+    d = half_transition / EDGE_UNIT
     passband = 2 * np.pi * np.linspace(0, 0.125 - d, n)
-    stopband = 2 * np.pi * np.concatenate(
-        [np.linspace(0.125 + d, 0.375 - d, n), np.linspace(0.375 + d, 0.5, n // 2)])
-    return passband, stopband
+    near = 2 * np.pi * np.linspace(0.125 + d, 0.375 - d, n)
+    far = 2 * np.pi * np.linspace(0.375 + d, 0.5, n // 2)
+    weight = np.concatenate([np.ones(n), np.full(n // 2, FAR_WEIGHT)])
+    return passband, np.concatenate([near, far]), weight
 
 
-def alias_db(func, coefs, grid):
-    passband, stopband = grid
-    return 20 * np.log10(np.min(np.abs(func(coefs, passband))) /
-                         np.max(np.abs(func(coefs, stopband))))
+def attenuation_db(coefs, passband, stopband):
+    return 20 * np.log10(np.min(magnitude(coefs, passband)) / np.max(magnitude(coefs, stopband)))
 
 
-def minimax(func, shape, x0, grid, pass_floor):
-    passband, stopband = grid
-    n = int(np.prod(shape))
+def bp_figures(coefs, half_transition, n=8000):
+    passband, stopband, _ = bp_grid(n, half_transition)
+    return attenuation_db(coefs, passband, stopband[:n]), attenuation_db(coefs, passband, stopband[n:])
 
-    def constraints(v):
-        c = v[:-1].reshape(shape)
-        return np.concatenate([v[-1] - np.abs(func(c, stopband)),
-                               np.abs(func(c, passband)) - pass_floor])
 
-    start = np.concatenate([x0.ravel(), [np.max(np.abs(func(x0, stopband)))]])
-    result = optimize.minimize(lambda v: v[-1], start, method="SLSQP",
-                               constraints=[{"type": "ineq", "fun": constraints}],
-                               bounds=[(-0.999, 0.999)] * n + [(0, 1)],
-                               options={"maxiter": 3000, "ftol": 1e-15})
-    return result.x[:-1].reshape(shape)
+def weighted_db(coefs, grid):
+    passband, stopband, weight = grid
+    return 20 * np.log10(np.min(magnitude(coefs, passband)) / np.max(weight * magnitude(coefs, stopband)))
 
 
 def design_halfband():
     start = np.array([[0.062, 0.421, 0.780], [0.222, 0.613, 0.927]])
-    coefs = minimax(halfband, (2, SECTIONS), start, hb_grid(600), 0.0)
-    return np.sort(coefs, axis=1)
+    return minimax(start, *hb_grid(600), 0.0)
 
 
-def design_fourthband():
-    # walk the transition down from a wide one, the narrow design has no good cold start
-    # start near the optimum, a cold start needs a slow walk down from a wide transition
-    start = np.array([[0.0167, 0.2881, 0.7124], [0.0510, 0.3920, 0.8219],
-                      [0.1070, 0.5049, 0.9032], [0.1924, 0.6111, 0.9628]])
-    coefs = minimax(fourthband, (4, SECTIONS), start, bp_grid(400), 1 - 1e-4)
-    return np.sort(coefs, axis=1)
+def walk(x, steps, n=250):
+    for d in steps:
+        x = minimax(x, *bp_grid(n, d), 1 - 1e-4)
+    return x
 
 
-def quantize(func, coefs, grid, scale):
-    # round, then greedy one-lsb moves while the alias attenuation improves
-    q = np.round(coefs * scale).astype(int)
-    best = alias_db(func, q / scale, grid)
-    improved = True
-    while improved:
-        improved = False
-        for index in np.ndindex(q.shape):
-            for step in (-1, 1):
-                trial = q.copy()
-                trial[index] += step
-                value = alias_db(func, trial / scale, grid)
-                if value > best + 1e-6:
-                    q, best, improved = trial, value, True
-    return q, best
+def design_fourthband(rng):
+    """Continuation from a wide transition, each design seeding the next, then down to 78 dB."""
+    # many starts down to a common transition, the best one goes on
+    seed = np.array([[0.02, 0.30, 0.72], [0.05, 0.40, 0.82], [0.11, 0.51, 0.90], [0.19, 0.61, 0.96]])
+    candidates = [seed] + [np.sort(rng.uniform(0.0, 0.98, (4, SECTIONS)), axis=1)
+                           for _ in range(BP_STARTS - 1)]
+    results = []
+    for start in candidates:
+        x = walk(start, BP_STEPS)
+        results.append((weighted_db(x, bp_grid(2000, BP_STEPS[-1])), x))
+    print("MEASURED fourthband_starts " + " ".join(f"{value:.2f}" for value, _ in results)
+          + f" dB weighted at d = {BP_STEPS[-1]}/{EDGE_UNIT}")
+    x = max(results, key=lambda item: item[0])[1]
+
+    # one unit at a time while the double-precision design holds the target
+    designs = {}
+    d = BP_STEPS[-1]
+    while True:
+        x = walk(x, [d])
+        near, far = bp_figures(x, d)
+        print(f"MEASURED fourthband_walk d {d}/{EDGE_UNIT} near {near:.2f} far {far:.2f} dB")
+        if min(near, far) < TARGET_DOUBLE_DB:
+            break
+        designs[d] = x
+        d -= 1
+    return designs
+
+
+def score(batch, grid, count):
+    """Weighted attenuation of a batch of integer coefficient sets."""
+    passband, stopband, weight = grid
+    values = []
+    for c in batch:
+        c = c.reshape(count, SECTIONS) / (1 << COEF_FRAC_W)
+        values.append(np.min(magnitude(c, passband)) / np.max(weight * magnitude(c, stopband)))
+    return 20 * np.log10(np.array(values))
+
+
+def quantize_halfband(coefs, grid):
+    # every set within two lsb of the rounded one
+    scale = 1 << COEF_FRAC_W
+    base = np.round(coefs * scale).astype(int).ravel()
+    offsets = np.array(list(itertools.product(range(-2, 3), repeat=base.size)))
+    passband, stopband, _ = grid
+    best, chosen = -np.inf, base
+    for first in range(0, len(offsets), 3125):
+        batch = (base + offsets[first:first + 3125]).reshape(-1, 2, SECTIONS) / scale
+        values = []
+        for c in batch:
+            values.append(np.min(magnitude(c, passband)) / np.max(magnitude(c, stopband)))
+        k = int(np.argmax(values))
+        if values[k] > best:
+            best, chosen = values[k], base + offsets[first + k]
+    return chosen.reshape(2, SECTIONS)
+
+
+def quantize_fourthband(coefs, grid):
+    # rounding, then single and paired lsb moves while the weighted attenuation improves
+    scale = 1 << COEF_FRAC_W
+    q = np.round(coefs * scale).astype(int).ravel()
+    best = score([q], grid, 4)[0]
+    moves = [np.eye(q.size, dtype=int)[i] * s for i in range(q.size) for s in (-2, -1, 1, 2)]
+    moves += [np.eye(q.size, dtype=int)[i] * s + np.eye(q.size, dtype=int)[j] * t
+              for i, j in itertools.combinations(range(q.size), 2) for s in (-1, 1) for t in (-1, 1)]
+    moves = np.array(moves)
+    while True:
+        values = score(q + moves, grid, 4)
+        k = int(np.argmax(values))
+        if values[k] <= best + 1e-6:
+            return q.reshape(4, SECTIONS)
+        q, best = q + moves[k], values[k]
+
+
+# chain alias, every input tone carried as complex exponentials through both stages
+
+def stage_response(kind, hb, bp, w):
+    if kind == BP:
+        return polyphase(bp, w - np.pi / 2)[0]
+    # the highpass is the lowpass moved by half the rate
+    return polyphase(hb, w + np.pi if kind == HP else w)[0]
+
+
+def wrap(f):
+    return (f + 0.5) % 1.0 - 0.5
+
+
+def stage_apply(kind, parts, hb, bp):
+    out = []
+    for f, a in parts:
+        g = a * stage_response(kind, hb, bp, 2 * np.pi * f)
+        if kind == BP:
+            # shift by -1/8 and take twice the real part
+            out.append((2 * (f - 0.125), g))
+            out.append((-2 * (f - 0.125), np.conj(g)))
+        else:
+            out.append((2 * f, g))
+    return out
+
+
+def chain_level(tones, outputs, plan, hb, bp):
+    """Output amplitude at +outputs (cycles per output sample) for unit cosines at tones."""
+    parts = [(tones, np.full(len(tones), 0.5 + 0j)), (-tones, np.full(len(tones), 0.5 + 0j))]
+    for kind in plan:
+        parts = stage_apply(kind, parts, hb, bp)
+    total = np.zeros(len(tones), dtype=complex)
+    for f, a in parts:
+        total += np.where(np.abs(wrap(f - outputs)) < 1e-9, a, 0)
+    return 2 * np.abs(total)
+
+
+def chain_sources(u, plan):
+    tones = np.array([u])
+    for kind in reversed(plan):
+        base = 0.125 if kind == BP else 0.0
+        tones = np.concatenate([base + (s * tones + k) / 2 for k in range(-3, 4) for s in (1, -1)])
+    tones = np.unique(np.round(np.abs(wrap(tones)), 12))
+    return tones[(tones > 1e-6) & (tones < 0.5 - 1e-6)]
+
+
+def chain_wanted(u, plan, fp, d):
+    """Input tone that a plan carries to output u through both passbands, or None."""
+    t = u
+    for kind in reversed(plan):
+        if kind == LP:
+            t = t / 2
+            ok = t <= fp
+        elif kind == HP:
+            t = 0.5 - t / 2
+            ok = t >= 0.5 - fp
+        else:
+            t = 0.125 + t / 2
+            ok = 0.125 + d <= t <= 0.375 - d
+        if not ok:
+            return None
+    return t
+
+
+def chain_db(plan, hb, bp, fp, d, n=700):
+    worst = np.inf
+    for u in np.linspace(0.0, 0.5, n)[1:-1]:
+        wanted = chain_wanted(u, plan, fp, d)
+        if wanted is None:
+            continue
+        tones = chain_sources(u, plan)
+        tones = tones[np.abs(tones - wanted) > 1e-9]
+        gain = chain_level(np.array([wanted]), np.array([u]), plan, hb, bp)[0]
+        alias = chain_level(tones, np.full(len(tones), u), plan, hb, bp)
+        worst = min(worst, 20 * np.log10(gain / np.max(alias)))
+    return worst
 
 
 def csd(value):
@@ -140,9 +310,7 @@ def sv_array(name, q):
             + ",\n    ".join(rows) + "\n  };\n")
 
 
-def write_package(path, hb_q, bp_q):
-    hp_edge = HB_PASS_EDGE << 20
-    half_transition = BP_HALF_TRANSITION << 20
+def write_package(path, hb_q, bp_q, half_transition):
     text = (
         "// generated by scripts/gen_filters.py, do not edit\n"
         "package iw_fe_coef_pkg;\n\n"
@@ -153,8 +321,8 @@ def write_package(path, hb_q, bp_q):
         + sv_array("BpCoef", bp_q) + "\n"
         "  // planner edges at stage 1 in 307.2 MHz / 2^32 units, stage 2 uses half\n"
         f"  localparam logic [31:0] HalfBand = 32'd{HALF_BAND_WORD};\n"
-        f"  localparam logic [31:0] LpEdge = 32'd{hp_edge};\n"
-        f"  localparam logic [31:0] BpMargin = 32'd{half_transition};\n\n"
+        f"  localparam logic [31:0] LpEdge = 32'd{HB_PASS_EDGE << 20};\n"
+        f"  localparam logic [31:0] BpMargin = 32'd{half_transition << 20};\n\n"
         "endpackage\n")
     with open(path, "w", encoding="ascii") as handle:
         handle.write(text)
@@ -169,24 +337,52 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", help="path of iw_fe_coef_pkg.sv to write")
     parser.add_argument("--rst", action="store_true", help="print the coefficient tables")
+    parser.add_argument("--seed", type=int, default=5, help="seed of the random fourth-band starts")
     args = parser.parse_args()
-
+    rng = np.random.default_rng(args.seed)
     scale = 1 << COEF_FRAC_W
-    hb = design_halfband()
-    bp = design_fourthband()
-    hb_db = alias_db(halfband, hb, hb_grid(20000))
-    bp_db = alias_db(fourthband, bp, bp_grid(20000))
-    hb_q, _ = quantize(halfband, hb, hb_grid(800), scale)
-    bp_q, _ = quantize(fourthband, bp, bp_grid(800), scale)
-    hb_q_db = alias_db(halfband, hb_q / scale, hb_grid(20000))
-    bp_q_db = alias_db(fourthband, bp_q / scale, bp_grid(20000))
+    fp = HB_PASS_EDGE / EDGE_UNIT
 
+    hb = design_halfband()
+    hb_q = quantize_halfband(hb, hb_grid(400))
+    hb_db = attenuation_db(hb, *hb_grid(20000)[:2])
+    hb_q_db = attenuation_db(hb_q / scale, *hb_grid(20000)[:2])
+
+    # the narrowest transition whose quantized design keeps the single-stage and chain targets
+    designs = design_fourthband(rng)
+    chosen = None
+    for d in sorted(designs):
+        bp_q = quantize_fourthband(designs[d], bp_grid(500, d))
+        near_q, far_q = bp_figures(bp_q / scale, d)
+        chains = {(k1, k2): chain_db((k1, k2), hb_q / scale, bp_q / scale, fp, d / EDGE_UNIT)
+                  for k1 in (BP,) for k2 in (LP, HP)}
+        print(f"MEASURED fourthband_quantized d {d}/{EDGE_UNIT} near {near_q:.2f} far {far_q:.2f} "
+              f"chain {min(chains.values()):.2f} dB")
+        if min(near_q, far_q, min(chains.values())) >= TARGET_QUANT_DB + 0.5:
+            chosen = d
+            break
+    if chosen is None:
+        sys.exit("no fourth-band design meets the quantized targets")
+    d = chosen
+    bp = designs[d]
+    bp_near, bp_far = bp_figures(bp, d)
+    bp_near_q, bp_far_q = bp_figures(bp_q / scale, d)
+
+    print(f"MEASURED halfband_pass_edge {fp:.4f}")
+    print(f"MEASURED fourthband_pass_edges {0.125 + d / EDGE_UNIT:.4f} {0.375 - d / EDGE_UNIT:.4f} "
+          f"(half transition {d}/{EDGE_UNIT} = {d / EDGE_UNIT:.4f})")
     print(f"MEASURED halfband_alias_double_db {hb_db:.2f}")
-    print(f"MEASURED fourthband_alias_double_db {bp_db:.2f}")
+    print(f"MEASURED fourthband_alias_double_db {min(bp_near, bp_far):.2f} (beyond 3/8 {bp_far:.2f})")
     print(f"MEASURED halfband_alias_quantized_db {hb_q_db:.2f}")
-    print(f"MEASURED fourthband_alias_quantized_db {bp_q_db:.2f}")
-    coverage = (HB_PASS_EDGE - EDGE_UNIT // 8 - BP_HALF_TRANSITION) / EDGE_UNIT
-    print(f"MEASURED band_coverage_of_stage_rate {coverage:.4f}")
+    print(f"MEASURED fourthband_alias_quantized_db {min(bp_near_q, bp_far_q):.2f} (beyond 3/8 {bp_far_q:.2f})")
+    chain_worst = np.inf
+    for k1, k2 in itertools.product((LP, BP, HP), repeat=2):
+        value = chain_db((k1, k2), hb_q / scale, bp_q / scale, fp, d / EDGE_UNIT)
+        chain_worst = min(chain_worst, value)
+        print(f"MEASURED chain_alias_{NAMES[k1]}_{NAMES[k2]}_db {value:.2f}")
+    coverage = (HB_PASS_EDGE - EDGE_UNIT // 8 - d) / EDGE_UNIT
+    print(f"MEASURED band_coverage_of_stage_rate {coverage:.4f} (target 0.1000, carrier band "
+          f"{2 * HALF_BAND * 2:.4f} of the stage-2 rate)")
 
     if args.rst:
         for name, q in (("halfband", hb_q), ("fourth-band", bp_q)):
@@ -197,9 +393,10 @@ def main():
                           f"a^2 {value * value} ({csd_text(int(value * value), 2 * COEF_FRAC_W)})")
 
     if args.out:
-        write_package(args.out, hb_q, bp_q)
+        write_package(args.out, hb_q, bp_q, d)
 
-    ok = min(hb_db, bp_db) >= TARGET_DOUBLE_DB and min(hb_q_db, bp_q_db) >= TARGET_QUANT_DB
+    ok = (min(hb_db, bp_near, bp_far) >= TARGET_DOUBLE_DB
+          and min(hb_q_db, bp_near_q, bp_far_q, chain_worst) >= TARGET_QUANT_DB)
     print(f"RESULT gen_filters {'PASS' if ok else 'FAIL'}")
     return 0 if ok else 1
 

@@ -6,19 +6,19 @@ package iw_fe_coef_pkg;
 
   // allpass coefficients a x 2^CoefFracW, branch by branch, in cascade order
   localparam logic [1:0][2:0][15:0] HbCoef = {
-    {16'd15181, 16'd10051, 16'd3634}, {16'd12772, 16'd6904, 16'd1019}
+    {16'd15181, 16'd10053, 16'd3634}, {16'd12773, 16'd6906, 16'd1018}
   };
 
   localparam logic [3:0][2:0][15:0] BpCoef = {
-    {16'd15776, 16'd10013, 16'd3154},
-    {16'd14799, 16'd8273, 16'd1754},
-    {16'd13468, 16'd6424, 16'd835},
-    {16'd11674, 16'd4721, 16'd274}
+    {16'd15809, 16'd10110, 16'd3225},
+    {16'd14845, 16'd8388, 16'd1792},
+    {16'd13545, 16'd6522, 16'd859},
+    {16'd11779, 16'd4806, 16'd281}
   };
 
   // planner edges at stage 1 in 307.2 MHz / 2^32 units, stage 2 uses half
   localparam logic [31:0] HalfBand = 32'd101711872;
   localparam logic [31:0] LpEdge = 32'd972029952;
-  localparam logic [31:0] BpMargin = 32'd90177536;
+  localparam logic [31:0] BpMargin = 32'd88080384;
 
 endpackage

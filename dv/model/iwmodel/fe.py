@@ -103,8 +103,8 @@ COEF_BITS = 14
 WORD_BITS = 20
 OUT_BITS = 16
 INPUT_SCALE = 64
-HALFBAND = [[1019, 6904, 12772], [3634, 10051, 15181]]
-FOURTHBAND = [[274, 4721, 11674], [835, 6424, 13468], [1754, 8273, 14799], [3154, 10013, 15776]]
+HALFBAND = [[1018, 6906, 12773], [3634, 10053, 15181]]
+FOURTHBAND = [[281, 4806, 11779], [859, 6522, 13545], [1792, 8388, 14845], [3225, 10110, 15809]]
 
 
 def trunc(p, s):
@@ -199,29 +199,48 @@ def stage2(part, kind, start=0):
 
 BW = 101_711_872
 FP1 = 927 << 20
-D1 = 86 << 20
+D1 = 84 << 20
+
+
+# the DDC halfbands reject a carrier's own mirror only for residuals in [F2/16, 3 F2/16]
+RESIDUAL_LOW = 1 << 27
+RESIDUAL_HIGH = 3 << 27
+
+
+def stage_windows(level):
+    """Accepted input frequencies of a stage, per filter, as (low, high, output of g)."""
+    rate = 1 << (32 - level)
+    fp, d = FP1 >> level, D1 >> level
+    low, high = (0, rate // 2) if level == 0 else (RESIDUAL_LOW, RESIDUAL_HIGH)
+    return [
+        (LOWPASS, max(BW, low), min(fp - BW, high), lambda g: g),
+        (BANDPASS, max(rate // 8 + d + BW, rate // 8 + low), min(3 * rate // 8 - d - BW, rate // 8 + high),
+         lambda g: g - rate // 8),
+        (HIGHPASS, max(rate // 2 - fp + BW, rate // 2 - high), min(rate // 2 - BW, rate // 2 - low),
+         lambda g: rate // 2 - g),
+    ]
+
+
+def stage_choice(g, level, onward=lambda g: True):
+    for kind, low, high, out in stage_windows(level):
+        if low <= g <= high and onward(out(g)):
+            return kind, out(g)
+    return None, None
 
 
 def plan_word(enable, center):
-    """ok, error, stage1, stage2, invert, nco_word of the plan for one configuration."""
+    """ok, error, stage1, stage2, invert, nco_word of the plan for one configuration.
+
+    Stage 1 takes the first filter, in the order lowpass, bandpass, highpass, after which stage 2
+    has a filter, and stage 2 the first filter that holds the band with its residual in range.
+    """
     if not enable:
         return (0, 0, 0, 0, 0, 0)
-    g = int(center)
-    kinds = []
-    inversions = 0
-    for rate, fp, d in ((1 << 32, FP1, D1), (1 << 31, FP1 // 2, D1 // 2)):
-        if BW <= g <= fp - BW:
-            kinds.append(LOWPASS)
-        elif rate // 8 + d + BW <= g <= 3 * rate // 8 - d - BW:
-            kinds.append(BANDPASS)
-            g -= rate // 8
-        elif rate // 2 - fp + BW <= g <= rate // 2 - BW:
-            kinds.append(HIGHPASS)
-            g = rate // 2 - g
-            inversions += 1
-        else:
-            return (0, 1, 0, 0, 0, 0)
-    return (1, 0, kinds[0], kinds[1], int(inversions == 1), 4 * g)
+    kind1, g1 = stage_choice(int(center), 0, lambda g: stage_choice(g, 1)[0] is not None)
+    if kind1 is None:
+        return (0, 1, 0, 0, 0, 0)
+    kind2, g2 = stage_choice(g1, 1)
+    return (1, 0, kind1, kind2, int((kind1 == HIGHPASS) != (kind2 == HIGHPASS)), 4 * g2)
 
 
 def run(adc, enable, center, restart, timing, first=None):
@@ -291,31 +310,37 @@ def alias_attenuation(kind, branches, grid=4000):
     return 20 * np.log10(gain / worst)
 
 
+def plan_ranges(step=1 << 16):
+    """Runs of center words below 2^31 with one plan kind, as (first, last, plan of first, plan of last).
+
+    Words are scanned at step and every change is bisected to the exact word, so a run shorter than
+    step could be missed; the shortest run of the present edges is over 10 MHz.
+    """
+    def kind(w):
+        p = plan_word(1, w)
+        return (p[0], p[2], p[3]) if p[0] else (0,)
+
+    words = list(range(0, (1 << 31) + 1, step))
+    kinds = [kind(w) for w in words]
+    starts = [0]
+    for i in range(len(words) - 1):
+        if kinds[i] != kinds[i + 1]:
+            low, high = words[i], words[i + 1]
+            while high - low > 1:
+                middle = (low + high) // 2
+                if kind(middle) == kinds[i]:
+                    low = middle
+                else:
+                    high = middle
+            starts.append(high)
+    ends = [w - 1 for w in starts[1:]] + [1 << 31]
+    return [(a, b, plan_word(1, a), plan_word(1, b)) for a, b in zip(starts, ends)]
+
+
 def gaps():
-    """Center frequency ranges in MHz without a plan below 153.6 MHz, from the first word without one."""
-    found = []
-    step = 1 << 12
-    words = np.arange(0, (1 << 31) + step, step)
-    ok = np.array([plan_word(1, w)[0] for w in words])
-    edges = np.nonzero(np.diff(ok))[0]
-    bounds = []
-    for e in edges:
-        low, high = int(words[e]), int(words[e + 1])
-        target = ok[e + 1]
-        while high - low > 1:
-            middle = (low + high) // 2
-            if plan_word(1, middle)[0] == target:
-                high = middle
-            else:
-                low = middle
-        bounds.append(high)
-    if not ok[0]:
-        bounds.insert(0, 0)
-    if not ok[-1]:
-        bounds.append(1 << 31)
-    for start, stop in zip(bounds[0::2], bounds[1::2]):
-        found.append((start * 307.2 / 2 ** 32, stop * 307.2 / 2 ** 32))
-    return found
+    """Center frequency ranges in MHz without a plan below 153.6 MHz, first and last word without one."""
+    unit = 307.2 / 2 ** 32
+    return [(a * unit, b * unit) for a, b, p, _ in plan_ranges() if not p[0]]
 
 
 def noise_shares(level_dbfs=-30.0, outputs=4096, seed=8):
