@@ -74,33 +74,38 @@ def read_dump(path, clocks):
 # planner written from the rules of the front-end page
 HALF_BAND = 101_711_872
 LP_EDGE = 927 << 20
-BP_MARGIN = 86 << 20
+BP_MARGIN = 84 << 20
+RESIDUAL_LOW = 1 << 27
+RESIDUAL_HIGH = 3 << 27
 
 
-def plan_stage(g, level):
+def stage_map(g, kind, level):
+    """Output frequency of filter kind at a stage for input g, or None outside its accepted band."""
     rate = 1 << (32 - level)
     edge = LP_EDGE >> level
     margin = BP_MARGIN >> level
-    if HALF_BAND <= g <= edge - HALF_BAND:
-        return LP, g, False
-    if rate // 8 + margin + HALF_BAND <= g <= 3 * rate // 8 - margin - HALF_BAND:
-        return BP, g - rate // 8, False
-    if rate // 2 - edge + HALF_BAND <= g <= rate // 2 - HALF_BAND:
-        return HP, rate // 2 - g, True
-    return None, None, None
+    if kind == LP and HALF_BAND <= g <= edge - HALF_BAND:
+        return g
+    if kind == BP and rate // 8 + margin + HALF_BAND <= g <= 3 * rate // 8 - margin - HALF_BAND:
+        return g - rate // 8
+    if kind == HP and rate // 2 - edge + HALF_BAND <= g <= rate // 2 - HALF_BAND:
+        return rate // 2 - g
+    return None
 
 
 def plan_model(word, enable=True):
-    """(ok, error, stage1, stage2, invert, nco_word)"""
+    """(ok, error, stage1, stage2, invert, nco_word), the first of the nine plans in priority order."""
     if not enable:
         return (0, 0, 0, 0, 0, 0)
-    s1, g1, i1 = plan_stage(word, 0)
-    if s1 is None:
-        return (0, 1, 0, 0, 0, 0)
-    s2, g2, i2 = plan_stage(g1, 1)
-    if s2 is None:
-        return (0, 1, 0, 0, 0, 0)
-    return (1, 0, s1, s2, int(i1 != i2), (4 * g2) & 0xFFFFFFFF)
+    for s1 in (LP, BP, HP):
+        g1 = stage_map(word, s1, 0)
+        if g1 is None:
+            continue
+        for s2 in (LP, BP, HP):
+            g2 = stage_map(g1, s2, 1)
+            if g2 is not None and RESIDUAL_LOW <= g2 <= RESIDUAL_HIGH:
+                return (1, 0, s1, s2, int((s1 == HP) != (s2 == HP)), (4 * g2) & 0xFFFFFFFF)
+    return (0, 1, 0, 0, 0, 0)
 
 
 def word_of(freq_hz):

@@ -20,8 +20,8 @@ BW = fb.HALF_BAND * fb.WORD_UNIT
 
 # carriers placed on filter edges, two runs of four
 RUNS = [
-    [27.4875e6, 68.1e6, 104.2875e6, 55.0e6],
-    [29.7e6, 62.25e6 + 0.1e6, 146.325e6, 101.475e6],
+    [27.4875e6, 68.025e6, 104.2875e6, 55.0e6],
+    [29.625e6, 62.25e6 + 0.1e6, 144.0e6, 101.475e6],
 ]
 
 

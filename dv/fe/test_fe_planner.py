@@ -18,8 +18,13 @@ def boundaries(level):
     edge = fb.LP_EDGE >> level
     margin = fb.BP_MARGIN >> level
     b = fb.HALF_BAND
-    return [b, edge - b, rate // 8 + margin + b, 3 * rate // 8 - margin - b,
-            rate // 2 - edge + b, rate // 2 - b]
+    found = [b, edge - b, rate // 8 + margin + b, 3 * rate // 8 - margin - b,
+             rate // 2 - edge + b, rate // 2 - b]
+    if level == 1:
+        # stage-2 inputs whose residual sits on a limit, for each filter
+        for r in (fb.RESIDUAL_LOW, fb.RESIDUAL_HIGH):
+            found.extend([r, rate // 8 + r, rate // 2 - r])
+    return found
 
 
 def stage1_inverse(g):
@@ -136,7 +141,11 @@ def main():
             failures.append(f"carrier {c} valid from {rising[:1]} after restart, expected {VALID_DELAY}")
         if not ok and len(rising):
             failures.append(f"carrier {c} valid without a plan")
-    print(f"MEASURED fe_planner_cases {checked} errors {errors} inverted {inverted}")
+    # plans whose stage 1 is not the first filter that holds the band
+    later = sum(1 for _, _, w, enable in expect
+                if enable and fb.plan_model(w)[0] and any(
+                    fb.stage_map(w, kind, 0) is not None for kind in range(fb.plan_model(w)[2])))
+    print(f"MEASURED fe_planner_cases {checked} errors {errors} inverted {inverted} later_stage1 {later}")
     print(f"MEASURED fe_planner_combinations {len(combos)}")
 
     for text in failures[:30]:

@@ -25,8 +25,9 @@ module iw_fe_planner
     word_t     freq;
   } step_t;
 
-  // band limits of one stage with input rate 2^(32 - level)
+  // accepted band of one stage with input rate 2^(32 - level), low and high ends
   typedef struct packed {
+    word_t lp_low;
     word_t lp_high;
     word_t bp_low;
     word_t bp_high;
@@ -36,19 +37,37 @@ module iw_fe_planner
     word_t half;
   } limits_t;
 
+  // The DDC halfbands reject the carrier's own mirror only when the residual lies between an eighth
+  // and three eighths of the stage-2 output rate, so stage 2 accepts no residual outside.
+  localparam longint unsigned ResidualLow = 64'd1 << (FreqWordW - 5);
+  localparam longint unsigned ResidualHigh = 64'd3 << (FreqWordW - 5);
+
+  function automatic longint unsigned larger(longint unsigned a, longint unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic longint unsigned smaller(longint unsigned a, longint unsigned b);
+    return (a < b) ? a : b;
+  endfunction
+
   function automatic limits_t stage_limits(int unsigned level);
     limits_t limits;
     longint unsigned rate;
     longint unsigned edge_freq;
     longint unsigned margin;
+    longint unsigned low;
+    longint unsigned high;
     rate = 64'd1 << (FreqWordW - level);
     edge_freq = 64'(LpEdge) >> level;
     margin = 64'(BpMargin) >> level;
-    limits.lp_high = word_t'(edge_freq - 64'(HalfBand));
-    limits.bp_low = word_t'(rate / 8 + margin + 64'(HalfBand));
-    limits.bp_high = word_t'(3 * rate / 8 - margin - 64'(HalfBand));
-    limits.hp_low = word_t'(rate / 2 - edge_freq + 64'(HalfBand));
-    limits.hp_high = word_t'(rate / 2 - 64'(HalfBand));
+    low = (level == 0) ? 64'd0 : ResidualLow;
+    high = (level == 0) ? rate / 2 : ResidualHigh;
+    limits.lp_low = word_t'(larger(64'(HalfBand), low));
+    limits.lp_high = word_t'(smaller(edge_freq - 64'(HalfBand), high));
+    limits.bp_low = word_t'(larger(rate / 8 + margin + 64'(HalfBand), rate / 8 + low));
+    limits.bp_high = word_t'(smaller(3 * rate / 8 - margin - 64'(HalfBand), rate / 8 + high));
+    limits.hp_low = word_t'(larger(rate / 2 - edge_freq + 64'(HalfBand), rate / 2 - high));
+    limits.hp_high = word_t'(smaller(rate / 2 - 64'(HalfBand), rate / 2 - low));
     limits.eighth = word_t'(rate / 8);
     limits.half = word_t'(rate / 2);
     return limits;
@@ -57,20 +76,43 @@ module iw_fe_planner
   localparam limits_t Stage1Limits = stage_limits(0);
   localparam limits_t Stage2Limits = stage_limits(1);
 
-  // lowpass first, then bandpass, then highpass
+  function automatic logic in_range(word_t freq, word_t low, word_t high);
+    return freq >= low && freq <= high;
+  endfunction
+
+  // a stage-1 output frequency that stage 2 can take
+  function automatic logic onward(word_t freq);
+    return in_range(freq, Stage2Limits.lp_low, Stage2Limits.lp_high) ||
+        in_range(freq, Stage2Limits.bp_low, Stage2Limits.bp_high) ||
+        in_range(freq, Stage2Limits.hp_low, Stage2Limits.hp_high);
+  endfunction
+
+  // lowpass first, then bandpass, then highpass, at stage 1 only where stage 2 has a plan
   function automatic step_t choose(step_t in, limits_t limits, logic second);
     step_t out;
     filt_sel_e pick;
-    out  = in;
+    word_t bp_freq;
+    word_t hp_freq;
+    out = in;
     pick = FiltLp;
-    if (in.freq >= HalfBand && in.freq <= limits.lp_high) begin
+    bp_freq = in.freq - limits.eighth;
+    hp_freq = limits.half - in.freq;
+    if (in_range(in.freq, limits.lp_low, limits.lp_high) && (second || onward(in.freq))) begin
       pick = FiltLp;
-    end else if (in.freq >= limits.bp_low && in.freq <= limits.bp_high) begin
+    end else if (in_range(
+            in.freq, limits.bp_low, limits.bp_high
+        ) && (second || onward(
+            bp_freq
+        ))) begin
       pick = FiltBp;
-      out.freq = in.freq - limits.eighth;
-    end else if (in.freq >= limits.hp_low && in.freq <= limits.hp_high) begin
+      out.freq = bp_freq;
+    end else if (in_range(
+            in.freq, limits.hp_low, limits.hp_high
+        ) && (second || onward(
+            hp_freq
+        ))) begin
       pick = FiltHp;
-      out.freq = limits.half - in.freq;
+      out.freq = hp_freq;
       out.invert = !in.invert;
     end else begin
       out.fail = 1'b1;

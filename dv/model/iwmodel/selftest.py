@@ -303,8 +303,8 @@ def fe_checks():
     verdict("fe_model_vs_double", deviation < 2)
 
     # centers without a plan, against the table of the front-end page
-    table = [(0.0, 7.275), (27.489, 29.700), (47.101, 49.313), (65.889, 68.100), (85.501, 87.713),
-             (104.289, 106.500), (123.901, 126.113), (146.326, 153.6)]
+    table = [(0.0, 9.6), (27.4875, 29.625), (47.175, 49.3125), (65.8875, 68.025), (85.575, 87.7125),
+             (104.2875, 106.425), (123.975, 126.1125), (144.0, 153.6)]
     found = fe.gaps()
     close = len(found) == len(table) and all(abs(f[0] - t[0]) < 2e-3 and abs(f[1] - t[1]) < 2e-3
                                              for f, t in zip(found, table))
