@@ -54,3 +54,15 @@ FORMAL_JOBS += equiv-fe-m27
 equiv-fe-m27: pyenv
 	$(PY) $(IW_ROOT)/dv/chest/equiv/mutant_equiv.py --row M27 --eqy $(IW_ROOT)/dv/fe/equiv/m27.eqy \
 	  --work $(BUILD)/equiv/M27 --timeout 1200
+
+# noiseless EVM of the bit-exact front end and DDC model at both ends of every plan run, and a
+# 1 MHz grid inside every run outside CI (several minutes)
+UNIT_TESTS += test-fe-sweep
+FE_SWEEP := PYTHONPATH=$(IW_ROOT)/dv/model OMP_NUM_THREADS=1 $(PY) $(IW_ROOT)/dv/fe/fe_sweep.py
+
+.PHONY: test-fe-sweep fe-sweep
+test-fe-sweep: pyenv
+	$(FE_SWEEP) --step 0 --jobs 2
+
+fe-sweep: pyenv
+	$(FE_SWEEP) --step 1e6 --jobs 3

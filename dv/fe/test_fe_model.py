@@ -38,7 +38,7 @@ def main():
     events = [
         (20, 0, fb.word_of(62.35e6), True), (33, 1, fb.word_of(68.1e6), True),
         (47, 2, fb.word_of(104.2875e6), True), (61, 3, fb.word_of(29.7e6), True),
-        (1900, 1, fb.word_of(146.325e6), True), (2203, 3, fb.word_of(28.0e6), True),
+        (1900, 1, fb.word_of(144.0e6), True), (2203, 3, fb.word_of(28.0e6), True),
         (2600, 3, fb.word_of(101.475e6), True), (3301, 0, fb.word_of(55.0e6), False),
         (3800, 0, fb.word_of(10.0e6), True),
     ]
