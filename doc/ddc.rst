@@ -287,10 +287,27 @@ output unprotected. When f_nco is below 9.6 MHz or above 28.8 MHz, part of
 the carrier's own mirror falls there with little or no attenuation. It lies
 off the active subcarriers and guard bins, but unless 2 f_nco is a multiple of
 the subcarrier spacing it is not on the subcarrier grid, so its leakage in the
-FFT reaches the outermost active subcarriers. A model run of a QPSK carrier at
-f_nco = 8.5 MHz gives an error of -44 dB on the outer 16 subcarriers. Full
-mirror rejection therefore needs a stage plan with f_nco between 9.6 and
-28.8 MHz.
+FFT reaches the outermost active subcarriers. The iw_fe planner therefore
+accepts only plans with f_nco between 9.6 and 28.8 MHz, so the whole mirror
+band lies in the halfband stopbands for every accepted plan. The table gives
+the EVM of a noiseless QPSK carrier at -20 dBFS through the bit-exact
+front-end and DDC model (``make fe-sweep``), worst over the 133 accepted
+centers of the sweep (both ends of every plan run and a 1 MHz grid inside),
+and for the same carrier forced to a lowpass plan at f_nco = 8.5 MHz, which
+the planner does not accept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - EVM, all active subcarriers
+     - EVM, outer 16 subcarriers
+   * - worst accepted center
+     - -63.93 dB
+     - -63.47 dB
+   * - f_nco = 8.5 MHz, not accepted
+     - -53.1 dB
+     - -48.3 dB
 
 The rounding noise of the unit is 0.19 LSB^2 per complex output sample, of
 which 0.17 LSB^2 comes from the 16-bit output format itself. Following the

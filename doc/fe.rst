@@ -132,34 +132,34 @@ Coefficients
      - Section 2
    * - halfband
      - 0
-     - 1019
-     - 6904
-     - 12772
+     - 1018
+     - 6906
+     - 12773
    * - halfband
      - 1
      - 3634
-     - 10051
+     - 10053
      - 15181
    * - fourth-band
      - 0
-     - 274
-     - 4721
-     - 11674
+     - 281
+     - 4806
+     - 11779
    * - fourth-band
      - 1
-     - 835
-     - 6424
-     - 13468
+     - 859
+     - 6522
+     - 13545
    * - fourth-band
      - 2
-     - 1754
-     - 8273
-     - 14799
+     - 1792
+     - 8388
+     - 14845
    * - fourth-band
      - 3
-     - 3154
-     - 10013
-     - 15776
+     - 3225
+     - 10110
+     - 15809
 
 The halfband is H(z) = (A0(z^2) + z^-1 A1(z^2)) / 2 with the complementary
 highpass (A0(z^2) - z^-1 A1(z^2)) / 2. The fourth-band prototype is
@@ -285,16 +285,16 @@ Frequencies are handled in units of 307.2 MHz / 2^32, the unit of
 center_freq. The stage input rate is F1 = 2^32 at stage 1 and F2 = 2^31 at
 stage 2. The carrier half-bandwidth with offset margin is
 BW = 101,711,872 (7.275 MHz). The design edges are fp1 = 927 x 2^20 and
-d1 = 86 x 2^20 at stage 1, with fp2 = fp1 / 2 and d2 = d1 / 2 at stage 2.
+d1 = 84 x 2^20 at stage 1, with fp2 = fp1 / 2 and d2 = d1 / 2 at stage 2.
 
-At each stage s, with input frequency g (g = center_freq at stage 1), the
-first row whose condition holds is taken:
+A filter holds the carrier at stage s, with input frequency g, when its row
+below holds (all bounds inclusive):
 
 .. list-table::
    :header-rows: 1
 
    * - Filter
-     - Condition (inclusive)
+     - Condition on g
      - Output frequency
    * - lowpass
      - BW <= g <= fp_s - BW
@@ -306,12 +306,24 @@ first row whose condition holds is taken:
      - F_s/2 - fp_s + BW <= g <= F_s/2 - BW
      - F_s/2 - g, inverted
 
-If no row holds at either stage, the plan has error set and the carrier stays
-off. Otherwise ok is set, stage1 and stage2 name the filters, invert is set
-when exactly one stage is highpass, and nco_word is four times the output
-frequency of stage 2, which is the residual center frequency as a fraction of
-76.8 MHz times 2^32. A disabled carrier has ok and error low. Whenever ok is
-low, every other field of the plan is zero.
+The output frequency of stage 2 is the residual r. Stage 2 accepts a filter
+only if, besides its row, F2/16 <= r <= 3 F2/16 (9.6 to 28.8 MHz). The
+stage-2 output is real, so the carrier's own mirror lies at -2r after the
+fine NCO, and only inside this range does the whole mirror band fall in the
+stopbands of the DDC halfbands (see the DDC page).
+
+Stage 1 takes the first filter, in the order lowpass, bandpass, highpass,
+that holds the carrier and whose output frequency stage 2 accepts. Stage 2
+then takes the first accepted filter in the same order. With the present
+edges no center frequency needs the second or third stage-1 filter because
+the first one fails at stage 2, but the rule is kept so that the planner stays
+correct for other edges.
+
+If no plan exists, the plan has error set and the carrier stays off.
+Otherwise ok is set, stage1 and stage2 name the filters, invert is set when
+exactly one stage is highpass, and nco_word is 4 r, which is the residual as
+a fraction of 76.8 MHz times 2^32. A disabled carrier has ok and error low.
+Whenever ok is low, every other field of the plan is zero.
 
 The planner is recomputed only on restart_i[c], using cfg_i of that clock.
 After a restart in clock t, plan_o[c] is zero in clocks t + 1 to t + 3 and
@@ -319,36 +331,175 @@ carries the new plan from clock t + 4 until the next restart. A second
 restart cancels a computation in flight. The planner is pipelined over three
 compare-and-subtract steps (stage 1, stage 2, output) with no divide.
 
-Design limits
--------------
+Accepted plans
+~~~~~~~~~~~~~~
 
-Three sections per branch give 78 dB alias attenuation in double precision
-only with fp1 = 0.2263 F and d1 = 0.0210 F (gen_filters.py prints 78.67 dB
-for the halfband and 79.10 dB for the fourth-band filter, and 75.66 dB and
-77.77 dB after quantization). Any band narrower than fp - F/8 - d = 0.0803 F
-then fits one filter of a stage, which is less than the 0.1 F of the
-specification. Because the carrier band of 14.55 MHz is 9.47 percent of the
-stage-2 input rate, the centers below have no plan. The gaps follow from the
-filters, and no other choice at stage 1 avoids them.
+The table lists every run of center words below 2^31 with one plan, as
+printed by ``make fe-sweep``. Words above 2^31 have no plan. A run ends where the named edge is
+reached, either an edge of a filter row (the stage and filter are given) or
+the residual limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 8 8 8 16 22
+
+   * - Center (MHz)
+     - Center words
+     - Stage 1
+     - Stage 2
+     - Invert
+     - Residual (MHz)
+     - Ends set by
+   * - 9.6 to 27.4875
+     - 134,217,728 to 384,303,104
+     - LP
+     - LP
+     - 0
+     - 9.6 to 27.4875
+     - residual 9.6, stage-2 LP upper
+   * - 29.625 to 47.175
+     - 414,187,520 to 659,554,304
+     - LP
+     - BP
+     - 0
+     - 10.425 to 27.975
+     - stage-2 BP lower and upper
+   * - 49.3125 to 62.25
+     - 689,438,720 to 870,318,080
+     - LP
+     - HP
+     - 1
+     - 27.4875 to 14.55
+     - stage-2 HP lower, stage-1 LP upper
+   * - 62.25 to 65.8875
+     - 870,318,081 to 921,174,016
+     - BP
+     - LP
+     - 0
+     - 23.85 to 27.4875
+     - stage-1 LP upper, stage-2 LP upper
+   * - 68.025 to 85.575
+     - 951,058,432 to 1,196,425,216
+     - BP
+     - BP
+     - 0
+     - 10.425 to 27.975
+     - stage-2 BP lower and upper
+   * - 87.7125 to 101.625
+     - 1,226,309,632 to 1,420,820,480
+     - BP
+     - HP
+     - 1
+     - 27.4875 to 13.575
+     - stage-2 HP lower, stage-1 BP upper
+   * - 101.625 to 104.2875
+     - 1,420,820,481 to 1,458,044,928
+     - HP
+     - HP
+     - 0
+     - 24.825 to 27.4875
+     - stage-1 BP upper, stage-2 HP lower
+   * - 106.425 to 123.975
+     - 1,487,929,344 to 1,733,296,128
+     - HP
+     - BP
+     - 1
+     - 27.975 to 10.425
+     - stage-2 BP upper and lower
+   * - 126.1125 to 144.0
+     - 1,763,180,544 to 2,013,265,920
+     - HP
+     - LP
+     - 1
+     - 27.4875 to 9.6
+     - stage-2 LP upper, residual 9.6
+
+The overlap edges of the filters are these. At stage 1 (center frequency)
+the lowpass/bandpass overlap is 51.975 to 62.25 MHz and the
+bandpass/highpass overlap is 91.35 to 101.625 MHz, and the lowpass and the
+bandpass win respectively. At stage 2 (stage-2 input frequency) the filters
+do not overlap: the lowpass ends at 27.4875 MHz and the bandpass begins at
+29.625 MHz, and the bandpass ends at 47.175 MHz and the highpass begins at
+49.3125 MHz. The lowest accepted residual is 9.6 MHz (at 9.6 and 144.0 MHz),
+set by the mirror limit, and the highest is 27.975 MHz (at 47.175, 85.575 and
+106.425 MHz), set by the stage-2 bandpass edge. The upper mirror limit of
+28.8 MHz is not reached by any plan.
+
+Centers without a plan
+~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
 
-   * - Center frequency without a plan (MHz)
-   * - below 7.275
-   * - 27.489 to 29.700
-   * - 47.101 to 49.313
-   * - 65.889 to 68.100
-   * - 85.501 to 87.713
-   * - 104.289 to 106.500
-   * - 123.901 to 126.113
-   * - above 146.326
+   * - Center frequency (MHz)
+     - Reason
+   * - below 9.6
+     - the residual would be below 9.6 MHz, and the carrier's mirror would
+       pass the DDC halfbands
+   * - 27.4875 to 29.625, 47.175 to 49.3125, 65.8875 to 68.025,
+       85.575 to 87.7125, 104.2875 to 106.425 and 123.975 to 126.1125
+       (ends excluded)
+     - the stage-2 input falls between two stage-2 filters, and no other
+       stage-1 filter holds the carrier
+   * - above 144.0
+     - the residual would be below 9.6 MHz
+
+Filter design
+-------------
+
+``make fe-filters`` runs ``scripts/gen_filters.py``, which designs both
+filters in double precision by minimax over the stopband with SciPy's SLSQP
+and analytic gradients, then quantizes them. The halfband has its passband
+edge at fp = 927/4096 of its input rate. The fourth-band filter is designed
+on its own: its stopband is the band that aliases into the bandpass output,
+0.125 + d to 0.375 - d and 0.375 + d to 0.5 of the input rate, since the band
+around 3/8 folds onto itself. Its design starts at a wide transition
+(d = 160/4096) and steps d down, each design seeding the next, from four
+starts (one fixed, three random), all of which reach the same optimum. It then
+steps d down by one unit while the double-precision design keeps 78 dB, and
+the narrowest d whose quantized design meets the figures below is taken.
 
 A stage-1 bandpass followed by a stage-2 halfband has two alias paths that
-land on the same output frequency: the image that taking the real part
-leaves in the bandpass, and the alias of the halfband. For a tone at t the
-two coincide for every t, so their levels add. Each path alone is at least
-75.7 dB down, but the sum reaches -72.8 dB for the bandpass and lowpass plan.
+land on the same output frequency for every input tone: the image that taking
+the real part leaves in the bandpass (its stopband beyond 3/8) and the alias
+of the halfband. Their levels add. The design therefore weights the
+fourth-band stopband beyond 3/8 by three (about 9.5 dB), which costs it 0.2
+dB elsewhere. The halfband is quantized by trying every coefficient set within
+two LSB of the rounded one, and the fourth-band filter by single and paired
+LSB steps while its weighted attenuation improves. The generator also
+computes the alias attenuation of all nine chains from the quantized
+responses, with every input tone carried through both stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make fe-filters``)
+     - Value
+   * - halfband passband edge fp
+     - 0.2263
+   * - fourth-band passband edges (d = 84/4096 = 0.0205)
+     - 0.1455 and 0.3545
+   * - halfband alias attenuation, double / quantized
+     - 78.67 / 78.35 dB
+   * - fourth-band alias attenuation, double / quantized
+     - 78.25 / 76.93 dB
+   * - fourth-band beyond 3/8, double / quantized
+     - 87.86 / 86.46 dB
+   * - chains, quantized (BP-LP and BP-HP worst)
+     - 75.59 dB
+   * - band coverage fp - 1/8 - d
+     - 0.0808
+
+The specification asks that any carrier under 10 percent of a stage's input
+rate fit one filter, which needs fp - 1/8 - d >= 0.1. The structure does not
+reach this. At 78 dB a halfband with three sections per branch is a degree-13
+elliptic filter whose passband edge cannot pass about 0.2265. The fourth-band
+filter with three sections per branch loses about 1.3 dB per 0.001 of d and
+falls to 78 dB at d = 0.0202 (63.7 dB at d = 0.010). Reaching 10 percent would
+need d = 0.0015 and fitting the 14.55 MHz carrier band (9.47 percent of the
+stage-2 input rate) would need d = 0.0068. The coverage is therefore 8.08
+percent, and the six windows above have no plan. More sections per branch
+would be needed.
 
 Verification
 ------------
@@ -389,7 +540,7 @@ testbench.
      - bmc depth 32
 
 At full width the bounds follow from the magnitude of a. With 20-bit words
-the serial section with the largest coefficient (15776) is zero at most 360
+the serial section with the largest coefficient (15809) is zero at most 360
 clocks after its input, and the look-ahead section (15181) after 100 clocks.
 
 Tests
@@ -407,18 +558,26 @@ rules above and the bit-exact transaction model (dv/model/iwmodel/fe.py).
    * - test-fe-alias
      - swept-tone alias attenuation of every stage choice, stage 1 at its
        own output and stage 2 behind a stage-1 halfband, target 74 dB
-     - stage 1 LP 76.75, BP 77.14, HP 75.74 dB; stage 2 LP 77.11,
-       BP 77.90, HP 77.08 dB; pass
+     - stage 1 LP 77.71, BP 76.77, HP 77.45 dB; stage 2 LP 77.57,
+       BP 76.76, HP 77.50 dB; pass
    * - test-fe-alias-chain
      - the same through the whole chain of eight plans, target 74 dB
-     - BP-LP 72.79 dB fails, BP-HP 74.00 dB, the other six 77.1 to
-       78.2 dB
+     - BP-LP 75.66 dB, the other seven 76.76 to 78.02 dB; pass
    * - test-fe-planner
-     - 406 restarts: every threshold and one word either side at both
-       stages, the lowpass/bandpass overlap edge, all nine stage
-       combinations, out-of-range words, a disabled carrier, a cancelled
-       computation, plan and valid timing
+     - 430 restarts: every threshold and one word either side at both
+       stages, the residual limits of every stage-2 filter, the
+       lowpass/bandpass overlap edge, all nine stage combinations,
+       out-of-range words, a disabled carrier, a cancelled computation,
+       plan and valid timing
      - pass
+   * - test-fe-sweep
+     - noiseless EVM of a QPSK carrier at -20 dBFS through the bit-exact
+       front-end and DDC model at both ends of every plan run (and the
+       plan of the word just outside), target -38 dB
+     - 18 accepted centers, worst -64.05 dB; pass
+   * - fe-sweep
+     - the same with a 1 MHz grid inside every run, outside CI
+     - 133 accepted centers of 149, worst -63.93 dB; pass
    * - test-fe-model
      - stage-1 outputs, data_o, valid_o and plan_o of four carriers with
        retunes, an error plan and full-scale bursts, clock by clock

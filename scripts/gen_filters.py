@@ -17,11 +17,12 @@ COEF_FRAC_W = 14
 SECTIONS = 3
 TARGET_DOUBLE_DB = 78.0
 TARGET_QUANT_DB = 74.0
+# kept over the quantized target for the rounding of the data words
+QUANT_MARGIN_DB = 0.5
 
 # the fourth-band stopband beyond 3/8 is weighted so that a stage-1 bandpass adds little to a stage-2
 # halfband alias, which lands on the same output frequency
 FAR_WEIGHT = 3.0
-BP_WIDE = 160
 BP_STEPS = (160, 130, 110, 100, 94, 90, 88)
 BP_STARTS = 4
 
@@ -358,7 +359,7 @@ def main():
                   for k1 in (BP,) for k2 in (LP, HP)}
         print(f"MEASURED fourthband_quantized d {d}/{EDGE_UNIT} near {near_q:.2f} far {far_q:.2f} "
               f"chain {min(chains.values()):.2f} dB")
-        if min(near_q, far_q, min(chains.values())) >= TARGET_QUANT_DB + 0.5:
+        if min(near_q, far_q, min(chains.values())) >= TARGET_QUANT_DB + QUANT_MARGIN_DB:
             chosen = d
             break
     if chosen is None:

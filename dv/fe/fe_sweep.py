@@ -103,10 +103,10 @@ def main():
         if plan[0]:
             name = f"{fe_name(plan[2])}-{fe_name(plan[3])}"
             residual = (plan[5] * 76.8 / 2**32, end_plan[5] * 76.8 / 2**32)
-            print(f"RANGE {first * unit_mhz:10.4f} {last * unit_mhz:10.4f} {name} "
+            print(f"RANGE {first * unit_mhz:10.4f} {last * unit_mhz:10.4f} words {first} {last} {name} "
                   f"residual {residual[0]:7.4f} {residual[1]:7.4f}")
         else:
-            print(f"RANGE {first * unit_mhz:10.4f} {last * unit_mhz:10.4f} none")
+            print(f"RANGE {first * unit_mhz:10.4f} {last * unit_mhz:10.4f} words {first} {last} none")
 
     words = centers(args.step)
     with multiprocessing.Pool(args.jobs) as pool:
