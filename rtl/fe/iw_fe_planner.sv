@@ -186,5 +186,8 @@ module iw_fe_planner
   `IW_ASSERT(
       QuietWhenNotOk,
       !plan_q.ok |-> (plan_q.stage1 == FiltLp && plan_q.stage2 == FiltLp && !plan_q.invert && plan_q.nco_word == '0))
+  `IW_ASSERT(
+      ResidualInRange,
+      !plan_q.ok || (plan_q.nco_word >= word_t'(ResidualLow << 2) && plan_q.nco_word <= word_t'(ResidualHigh << 2)))
 
 endmodule
