@@ -457,7 +457,8 @@ around 3/8 folds onto itself. Its design starts at a wide transition
 (d = 160/4096) and steps d down, each design seeding the next, from four
 starts (one fixed, three random), all of which reach the same optimum. It then
 steps d down by one unit while the double-precision design keeps 78 dB, and
-the narrowest d whose quantized design meets the figures below is taken.
+the narrowest d whose quantized design keeps 74.5 dB, alone and in the
+chains, is taken (0.5 dB is left for the rounding of the data words).
 
 A stage-1 bandpass followed by a stage-2 halfband has two alias paths that
 land on the same output frequency for every input tone: the image that taking
