@@ -27,8 +27,8 @@ include $(sort $(wildcard $(IW_ROOT)/formal/*/formal.mk))
 
 all: lint elab test
 
-# what every landing runs; make formal stays outside it for its run time
-ci: lint elab test coverage mutants
+# what every landing runs
+ci: lint elab test coverage mutants formal
 
 pyenv: $(VENV)/.done
 
@@ -48,8 +48,13 @@ elab:
 test: pyenv
 	$(PY) $(IW_ROOT)/scripts/run_tests.py --known $(IW_ROOT)/doc/known_issues.rst $(UNIT_TESTS) $(TOP_TESTS)
 
-formal:
-	$(PY) $(IW_ROOT)/scripts/run_tests.py --known $(IW_ROOT)/doc/known_issues.rst $(FORMAL_JOBS)
+# proofs run side by side, one per core, each stopped after FORMAL_LIMIT seconds
+FORMAL_PARALLEL ?= $(shell nproc)
+FORMAL_LIMIT ?= 420
+
+formal: pyenv
+	$(PY) $(IW_ROOT)/scripts/run_tests.py --known $(IW_ROOT)/doc/known_issues.rst \
+	  --jobs $(FORMAL_PARALLEL) --timeout $(FORMAL_LIMIT) $(FORMAL_JOBS)
 
 clean:
 	rm -rf $(BUILD)

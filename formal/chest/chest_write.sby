@@ -25,6 +25,7 @@ setundef -zero -init
 
 [files]
 ../../rtl/iw_assert.svh
+../iw_formal.svh
 ../../rtl/iw_pkg.sv
 ../../rtl/chest/iw_chest_tables_pkg.sv
 ../../rtl/chest/iw_chest_pkg.sv

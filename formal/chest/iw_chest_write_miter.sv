@@ -16,6 +16,7 @@ module iw_chest_write_miter
 );
 
   `include "iw_assert.svh"
+  `include "iw_formal.svh"
 
   localparam carrier_t VictimCarrier = carrier_t'(Victim);
 
@@ -116,14 +117,14 @@ module iw_chest_write_miter
   assign pilot_other = (pilot_a && (pilot_addr_a[TableAddrW-1-:CarrierW] != VictimCarrier))
       || (pilot_b && (pilot_addr_b[TableAddrW-1-:CarrierW] != VictimCarrier));
 
-  `IW_ASSERT(start_isolated_a, !start_other || (start_a == start_b))
-  `IW_ASSERT(done_isolated_a, !done_other || (done_a == done_b))
-  `IW_ASSERT(cp_isolated_a, !cp_other || ((cp_a == cp_b) && (capture_a == capture_b)))
-  `IW_ASSERT(word_isolated_a,
-             !word_other || ((we_a == we_b) && (addr_a == addr_b) && (wdata_a == wdata_b)))
-  `IW_ASSERT(
+  `IW_CHECK(start_isolated_a, start_other |-> (start_a == start_b))
+  `IW_CHECK(done_isolated_a, done_other |-> (done_a == done_b))
+  `IW_CHECK(cp_isolated_a, cp_other |-> ((cp_a == cp_b) && (capture_a == capture_b)))
+  `IW_CHECK(word_isolated_a,
+             word_other |-> ((we_a == we_b) && (addr_a == addr_b) && (wdata_a == wdata_b)))
+  `IW_CHECK(
       pilot_isolated_a,
-      !pilot_other || ((pilot_a == pilot_b) && (pilot_addr_a == pilot_addr_b) && (pilot_data_a == pilot_data_b)))
+      pilot_other |-> ((pilot_a == pilot_b) && (pilot_addr_a == pilot_addr_b) && (pilot_data_a == pilot_data_b)))
 
   `IW_PROVE(start_isolated_p, !start_other || (start_a == start_b))
   `IW_PROVE(done_isolated_p, !done_other || (done_a == done_b))

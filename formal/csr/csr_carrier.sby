@@ -16,6 +16,7 @@ async2sync
 
 [files]
 ../../rtl/iw_assert.svh
+../iw_formal.svh
 ../../rtl/iw_pkg.sv
 ../../rtl/csr/iw_csr_counter.sv
 ../../rtl/csr/iw_csr_carrier.sv

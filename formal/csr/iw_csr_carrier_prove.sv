@@ -14,6 +14,7 @@ module iw_csr_carrier_prove
 );
 
   `include "iw_assert.svh"
+  `include "iw_formal.svh"
 
   localparam int unsigned SinceW = 14;
   localparam logic [SinceW-1:0] Spacing = SinceW'(ClocksPerSymbol);
@@ -37,6 +38,7 @@ module iw_csr_carrier_prove
   epoch_t epoch;
   logic gap_set;
   logic [5:0] cause;
+  carrier_evt_t events;
 
   iw_csr_carrier u_carrier (
       .clk_i        (clk_i),
@@ -54,7 +56,7 @@ module iw_csr_carrier_prove
       .plan_i       (plan_i),
       .sync_status_i(sync_status_i),
       .noise_var_i  (noise_var_i),
-      .events_i     (events_i),
+      .events_i     (events),
       .gap_set_o    (gap_set),
       .cause_o      (cause)
   );
@@ -99,14 +101,28 @@ module iw_csr_carrier_prove
   logic [FlightW+1:0] flight_next;
   logic decrements;
 
-  assign decrements = events_i.out_admit || events_i.out_drop || events_i.fft_drop_data;
-  assign flight_next = (FlightW + 2)'(flight_q) + (FlightW + 2)'(events_i.data_start)
+  logic [FlightW+1:0] flight_try;
+  logic events_ok;
+
+  // events that would leave 0 to 255 or fall in a restart clock are withheld
+  assign flight_try = (FlightW + 2)'(flight_q) + (FlightW + 2)'(events_i.data_start)
       - (FlightW + 2)'(events_i.out_admit) - (FlightW + 2)'(events_i.out_drop)
       - (FlightW + 2)'(events_i.fft_drop_data);
+  assign decrements = events_i.out_admit || events_i.out_drop || events_i.fft_drop_data;
+  assign events_ok = !flight_try[FlightW+1] && (flight_try <= (FlightW + 2)'(2 ** FlightW - 1))
+      && !(restart && (events_i.data_start || decrements));
 
-  assume property (@(posedge clk_i) !rst_ni || !flight_next[FlightW+1]);
-  assume property (@(posedge clk_i) !rst_ni || (flight_next <= (FlightW + 2)'(2 ** FlightW - 1)));
-  assume property (@(posedge clk_i) !rst_ni || !restart || !(events_i.data_start || decrements));
+  always_comb begin
+    events = events_i;
+    if (!events_ok) begin
+      events.data_start = 1'b0;
+      events.out_admit = 1'b0;
+      events.out_drop = 1'b0;
+      events.fft_drop_data = 1'b0;
+    end
+  end
+
+  assign flight_next = events_ok ? flight_try : (FlightW + 2)'(flight_q);
 
   logic gap_expected_q;
 
@@ -116,7 +132,7 @@ module iw_csr_carrier_prove
       gap_expected_q <= 1'b0;
     end else begin
       flight_q <= restart ? '0 : flight_next[FlightW:0];
-      gap_expected_q <= (restart && (flight_q != '0)) || events_i.fft_drop_data;
+      gap_expected_q <= (restart && (flight_q != '0)) || events.fft_drop_data;
     end
   end
 
@@ -150,12 +166,12 @@ module iw_csr_carrier_prove
   `IW_PROVE(flight_match_p, (u_carrier.flight_q == flight_q[FlightW-1:0]) && !flight_q[FlightW])
   `IW_PROVE(gap_match_p, u_carrier.gap_set_q == gap_expected_q)
 
-  `IW_ASSERT(restart_spacing_a, !restart || (since_q == Spacing))
-  `IW_ASSERT(restart_served_a, wait_q <= Spacing)
-  `IW_ASSERT(epoch_steps_a, !started_run_q || (epoch == epoch_q + epoch_t'(restart)))
-  `IW_ASSERT(cfg_held_a, !started_run_q || restart || (cfg == cfg_q))
-  `IW_ASSERT(flight_count_a, write_i || (offset_i != OffInFlight) || (rdata == ApbDataW'(flight_q)))
-  `IW_ASSERT(gap_set_a, gap_set == gap_expected_q)
+  `IW_CHECK(restart_spacing_a, restart |-> (since_q == Spacing))
+  `IW_CHECK(restart_served_a, wait_q <= Spacing)
+  `IW_CHECK(epoch_steps_a, started_run_q |-> (epoch == epoch_q + epoch_t'(restart)))
+  `IW_CHECK(cfg_held_a, started_run_q |-> restart || (cfg == cfg_q))
+  `IW_CHECK(flight_count_a, write_i || (offset_i != OffInFlight) || (rdata == ApbDataW'(flight_q)))
+  `IW_CHECK(gap_set_a, gap_set == gap_expected_q)
 
   `IW_PROVE(restart_spacing_p, !restart || (since_q == Spacing))
   `IW_PROVE(restart_served_p, wait_q <= Spacing)

@@ -25,6 +25,7 @@ setundef -zero -init
 
 [files]
 ../../rtl/iw_assert.svh
+../iw_formal.svh
 ../../rtl/iw_pkg.sv
 ../../rtl/ddc/iw_ddc_coef_pkg.sv
 ../../rtl/ddc/iw_ddc_pkg.sv

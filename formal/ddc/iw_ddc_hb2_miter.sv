@@ -14,6 +14,7 @@ module iw_ddc_hb2_miter
 );
 
   `include "iw_assert.svh"
+  `include "iw_formal.svh"
 
   localparam carrier_t VictimCarrier = carrier_t'(Victim);
 
@@ -75,8 +76,8 @@ module iw_ddc_hb2_miter
       .data_o   (out_b)
   );
 
-  `IW_ASSERT(hb2_same_carrier_a, carrier_a == carrier_b)
-  `IW_ASSERT(hb2_isolated_a, (carrier_a == VictimCarrier) || (out_a == out_b))
+  `IW_CHECK(hb2_same_carrier_a, carrier_a == carrier_b)
+  `IW_CHECK(hb2_isolated_a, (carrier_a != VictimCarrier) |-> (out_a == out_b))
   `IW_PROVE(hb2_same_carrier_p, carrier_a == carrier_b)
   `IW_PROVE(hb2_isolated_p, (carrier_a == VictimCarrier) || (out_a == out_b))
 

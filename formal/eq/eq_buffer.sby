@@ -13,7 +13,7 @@ order: mode bmc
 order: depth 20
 cover: mode cover
 cover: depth 20
-timeout 240
+timeout 300
 
 [engines]
 prove: smtbmc yices
@@ -33,6 +33,7 @@ async2sync
 
 [files]
 ../../rtl/iw_assert.svh
+../iw_formal.svh
 ../../build/formal/small_eq/iw_pkg.sv
 full/iw_pkg.sv ../../rtl/iw_pkg.sv
 ../../rtl/iw_ram_1p.sv

@@ -17,6 +17,7 @@ module iw_eq_buffer_prove
 );
 
   `include "iw_assert.svh"
+  `include "iw_formal.svh"
 
   localparam int unsigned FillW = $clog2(Depth) + 1;
   localparam int unsigned ShadowDepth = 5;
@@ -38,6 +39,8 @@ module iw_eq_buffer_prove
   assume property (@(posedge clk_i) rst_ni == started_q);
 
   logic space;
+  logic reserve;
+  logic valid;
   logic tvalid;
   logic [AxisDataW-1:0] tdata;
   axis_user_t tuser;
@@ -49,13 +52,13 @@ module iw_eq_buffer_prove
   ) u_buffer (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .reserve_i        (reserve_i),
+      .reserve_i        (reserve),
       .desc_carrier_i   (desc_carrier_i),
       .desc_frame_i     (desc_frame_i),
       .desc_data_index_i(desc_data_index_i),
       .desc_gap_i       (desc_gap_i),
       .space_o          (space),
-      .valid_i          (valid_i),
+      .valid_i          (valid),
       .data_i           (data_i),
       .m_axis_tvalid_o  (tvalid),
       .m_axis_tready_i  (m_axis_tready_i),
@@ -68,14 +71,14 @@ module iw_eq_buffer_prove
   // admission as iw_eq does it, and no re without an admitted symbol
   logic [FillW-1:0] owed_q;
 
-  assume property (@(posedge clk_i) !reserve_i || space);
-  assume property (@(posedge clk_i) !valid_i || (owed_q != '0));
+  assign reserve = reserve_i && space;
+  assign valid   = valid_i && (owed_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q <= '0;
     end else begin
-      owed_q <= owed_q + (reserve_i ? FillW'(NumActive) : '0) - FillW'(valid_i);
+      owed_q <= owed_q + (reserve ? FillW'(NumActive) : '0) - FillW'(valid);
     end
   end
 
@@ -96,7 +99,7 @@ module iw_eq_buffer_prove
       shadow_count_q <= '0;
       beat_q <= '0;
     end else begin
-      shadow_count_q <= shadow_count_q + 3'(reserve_i) - 3'(beat && tlast);
+      shadow_count_q <= shadow_count_q + 3'(reserve) - 3'(beat && tlast);
       if (beat) begin
         beat_q <= tlast ? '0 : beat_q + 1'b1;
       end
@@ -109,7 +112,7 @@ module iw_eq_buffer_prove
         shadow_q[i] <= shadow_q[i+1];
       end
     end
-    if (reserve_i) begin
+    if (reserve) begin
       shadow_q[3'(shadow_count_q)-3'(beat&&tlast)] <= '{
           gap: desc_gap_i,
           data_index: desc_data_index_i,
@@ -136,18 +139,18 @@ module iw_eq_buffer_prove
       !u_buffer.rd_idx_q[0] && (u_buffer.rd_idx_q <= 10'(NumActive - 2)) && ((u_buffer.desc_count_q != '0) || (u_buffer.rd_idx_q == '0)))
   `IW_PROVE(out_space_p, (32'(u_buffer.out_count_q) + 2 * 32'(u_buffer.flight_q)) <= 4)
 
-  `IW_ASSERT(reserve_conserved_a, (FillW + 2)'(u_buffer.reserved_q) == held)
-  `IW_ASSERT(reserve_per_symbol_a, (FillW + 2)'(u_buffer.reserved_q) == queued)
-  `IW_ASSERT(desc_no_overflow_a, !reserve_i || (u_buffer.desc_count_q < 3'd4) || u_buffer.desc_pop)
+  `IW_CHECK(reserve_conserved_a, (FillW + 2)'(u_buffer.reserved_q) == held)
+  `IW_CHECK(reserve_per_symbol_a, (FillW + 2)'(u_buffer.reserved_q) == queued)
+  `IW_CHECK(desc_no_overflow_a, reserve |-> (u_buffer.desc_count_q < 3'd4) || u_buffer.desc_pop)
   `IW_PROVE(reserve_conserved_p, (FillW + 2)'(u_buffer.reserved_q) == held)
   `IW_PROVE(reserve_per_symbol_p, (FillW + 2)'(u_buffer.reserved_q) == queued)
-  `IW_PROVE(desc_no_overflow_p, !reserve_i || (u_buffer.desc_count_q < 3'd4) || u_buffer.desc_pop)
+  `IW_PROVE(desc_no_overflow_p, !reserve || (u_buffer.desc_count_q < 3'd4) || u_buffer.desc_pop)
   if (CheckOrder) begin : g_order
-    `IW_ASSERT(beat_admitted_a, !tvalid || (shadow_count_q != '0))
-    `IW_ASSERT(last_on_symbol_end_a, !tvalid || (tlast == (beat_q == 10'(NumActive - 1))))
-    `IW_ASSERT(v_in_order_a, !tvalid || (tuser.v == expected_v))
-    `IW_ASSERT(symbol_order_a,
-               !tvalid || ((tuser.carrier == head.carrier) && (tuser.frame == head.frame)
+    `IW_CHECK(beat_admitted_a, tvalid |-> (shadow_count_q != '0))
+    `IW_CHECK(last_on_symbol_end_a, tvalid |-> (tlast == (beat_q == 10'(NumActive - 1))))
+    `IW_CHECK(v_in_order_a, tvalid |-> (tuser.v == expected_v))
+    `IW_CHECK(symbol_order_a,
+               tvalid |-> ((tuser.carrier == head.carrier) && (tuser.frame == head.frame)
                                          && (tuser.data_index == head.data_index) && (tuser.gap == head.gap)))
 
     `IW_PROVE(beat_admitted_p, !tvalid || (shadow_count_q != '0))

@@ -1,9 +1,9 @@
-# zero input from any state, a = 7/8 at 8 bits: the serial section is zero after
-# 30 clocks and the look-ahead section after 18, bmc depth 32
+# zero input from any state, a = 7/8 at 8 bits: the serial output is zero from clock 30
+# on and the look-ahead output from clock 18 on, bmc depth 32
 [options]
 mode bmc
 depth 32
-timeout 600
+timeout 300
 
 [engines]
 smtbmc bitwuzla

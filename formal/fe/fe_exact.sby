@@ -3,7 +3,7 @@
 [options]
 mode bmc
 depth 5
-timeout 600
+timeout 300
 
 [engines]
 smtbmc bitwuzla

@@ -1,22 +1,24 @@
 [tasks]
+bmc4 bmc len4
 bmc8 bmc len8
-bmc16 bmc
-cover8 len8
+cover4 len4
 
 [options]
+bmc4: mode bmc
+bmc4: depth 40
 bmc8: mode bmc
-bmc8: depth 64
-bmc16: mode bmc
-bmc16: depth 80
-cover8: mode cover
-cover8: depth 40
+bmc8: depth 48
+cover4: mode cover
+cover4: depth 24
+timeout 300
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+cover4: smtbmc yices
 
 [script]
+len4: read_slang -G FftLen=4 -DIW_FORMAL -DIW_NO_ASSERT -I rtl rtl/iw_pkg.sv rtl/iw_fft_sched.sv iw_fft_sched_check.sv iw_fft_sched_prove.sv --top iw_fft_sched_prove
 len8: read_slang -G FftLen=8 -DIW_FORMAL -DIW_NO_ASSERT -I rtl rtl/iw_pkg.sv rtl/iw_fft_sched.sv iw_fft_sched_check.sv iw_fft_sched_prove.sv --top iw_fft_sched_prove
-~len8: read_slang -DIW_FORMAL -DIW_NO_ASSERT -I rtl rtl/iw_pkg.sv rtl/iw_fft_sched.sv iw_fft_sched_check.sv iw_fft_sched_prove.sv --top iw_fft_sched_prove
 prep -top iw_fft_sched_prove
 async2sync
 

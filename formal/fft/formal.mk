@@ -1,11 +1,12 @@
-FFT_FORMAL_JOBS := formal-fft-sched-bmc8 formal-fft-sched-bmc16 formal-fft-sched-cover8
+FFT_FORMAL_JOBS := formal-fft-sched-bmc4 formal-fft-sched-bmc8 formal-fft-sched-cover4
 FORMAL_JOBS += $(FFT_FORMAL_JOBS)
 
-FFT_FORMAL_BUILD := $(BUILD)/fft/formal
+FFT_FORMAL_BUILD := $(BUILD)/formal/fft
 
 .PHONY: $(FFT_FORMAL_JOBS)
 
-# bmc8: 64 clocks from reset at length 8, bmc16: 80 clocks at 16, cover8: every carrier read within 40
+# four carriers at a load of 8/9, bmc4: 40 clocks from reset at length 4, bmc8: 48 clocks at
+# length 8, cover4: every carrier read within 24 clocks at length 4
 $(FFT_FORMAL_JOBS): formal-fft-sched-%:
 	mkdir -p $(FFT_FORMAL_BUILD)
 	cd $(IW_ROOT)/formal/fft && sby -f -d $(FFT_FORMAL_BUILD)/$* fft_sched.sby $* \

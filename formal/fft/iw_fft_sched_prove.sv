@@ -2,6 +2,8 @@ module iw_fft_sched_prove
   import iw_pkg::*;
 #(
     parameter  int unsigned FftLen   = 16,
+    // symbol starts of a carrier are a symbol with its eighth-length prefix apart, a load of 8/9
+    parameter  int unsigned MinSpace = (9 * FftLen + 1) / 2,
     localparam int unsigned Carriers = NumCarriers,
     localparam int unsigned Buffers  = 2 * Carriers,
     localparam int unsigned AddrW    = $clog2(FftLen),
@@ -18,8 +20,6 @@ module iw_fft_sched_prove
 
   `include "iw_assert.svh"
 
-  // two symbols of a carrier start at least 4 (FftLen + 1) clocks apart
-  localparam int unsigned MinSpace = 4 * (FftLen + 1);
 
   // reset in the first clock only
   logic started_q = 1'b0;

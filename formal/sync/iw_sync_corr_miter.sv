@@ -19,6 +19,7 @@ module iw_sync_corr_miter
 );
 
   `include "iw_assert.svh"
+  `include "iw_formal.svh"
 
   localparam carrier_t VictimCarrier = carrier_t'(Victim);
 
@@ -167,8 +168,8 @@ module iw_sync_corr_miter
   logic other;
   assign other = row_a.carrier != VictimCarrier;
 
-  `IW_ASSERT(corr_same_carrier_a, row_a.carrier == row_b.carrier)
-  `IW_ASSERT(corr_isolated_a, !other || (row_a == row_b))
+  `IW_CHECK(corr_same_carrier_a, row_a.carrier == row_b.carrier)
+  `IW_CHECK(corr_isolated_a, other |-> (row_a == row_b))
   `IW_PROVE(corr_same_carrier_p, row_a.carrier == row_b.carrier)
   `IW_PROVE(corr_isolated_p, !other || (row_a == row_b))
 

@@ -25,6 +25,7 @@ setundef -zero -init
 
 [files]
 ../../rtl/iw_assert.svh
+../iw_formal.svh
 ../../build/formal/small_sync/iw_pkg.sv
 iw_ram_1p_flat.sv
 ../../rtl/sync/iw_sync_pkg.sv
