@@ -3,16 +3,28 @@ Formal proofs
 
 The proofs run under SymbiYosys. Yosys reads the unit RTL through read_slang
 with IW_FORMAL and IW_NO_ASSERT defined, so the IW_PROVE lines of the units
-and of the harness are the properties, and an assumption drives rst_ni low in
-the first clock only unless a harness says otherwise. Every harness sits in
-formal/<unit>/ beside its .sby file. Each property of a harness is written as
-IW_PROVE for the proof and again as IW_ASSERT, except the helper properties
-that only serve an induction, which are IW_PROVE alone.
+and of the harnesses are the properties, and an assumption drives rst_ni low
+in the first clock only unless a harness says otherwise. Every harness sits in
+formal/<unit>/ beside its .sby file and connects to the unit under proof by
+its ports. Where a harness reads a register inside the unit, the tables below
+name it.
 
-``make formal`` runs every job through the test runner. A job passes only when
-SymbiYosys reports PASS. A failed property, an undecided induction, an error
-and a time-out (300 s for each task) all fail the job. The build folder of these jobs is
-build/formal/.
+Running the proofs
+------------------
+
+``make formal`` runs every job of the list FORMAL_JOBS through the test
+runner, as many at once as the machine has cores (FORMAL_PARALLEL, from
+nproc). Each SymbiYosys task stops after 300 s, and the runner stops a job
+after FORMAL_LIMIT, 420 s, which leaves room for reading the RTL. A job
+passes only when SymbiYosys reports PASS. A failed property, an undecided
+induction, an error and a time-out all fail the job. The runner starts the
+jobs that took longest in the previous run first and prints the processor
+time of each job. ``make ci`` includes ``make formal``. The build folder of
+the jobs is build/formal/.
+
+A proof is unbounded where the tables say induction or pdr. A bounded proof
+(bmc) shows that no property fails within the stated number of clocks from
+reset and says nothing about later clocks.
 
 Isolation of carriers
 ---------------------
@@ -23,11 +35,6 @@ copy takes from its own free inputs. The properties state that every output
 that belongs to another carrier is identical in the two copies. The victim is
 a parameter, so each unit has one task per carrier (v0 to v3), and the slot
 counter and all other control inputs are shared.
-
-In the write-side proof of iw_chest only the payload of the victim's bins
-differs. Their valid bits, symbol kinds, epochs, first and last flags and
-timing are shared by the two copies, so a fault in which the mere timing of one carrier's symbols
-disturbs another is outside that proof.
 
 Registers without a reset start at zero in both copies (setundef -zero -init
 after memory_map). Otherwise the two copies would start from different data
@@ -42,6 +49,13 @@ and differ for reasons that have nothing to do with isolation.
      - Outputs compared
      - Size
      - Engine and depth
+   * - formal-ddc-whole-v<n>
+     - iw_ddc with its mixers, first halfbands, shared second halfband, run
+       counters and output register
+     - valid, data, plan and restart
+     - sample_o in the slots of other carriers, its carrier always
+     - full width, settling time cut to 37 clocks
+     - abc bmc3, bmc 48
    * - formal-ddc-hb2-v<n>
      - iw_ddc_hb2, the filter shared by the four carriers
      - data, restart
@@ -63,6 +77,16 @@ and differ for reasons that have nothing to do with isolation.
      - full width
      - smtbmc bitwuzla, bmc 48
 
+The whole-unit DDC proof reads a copy of iw_ddc_pkg in which SettleClocks is
+Latency + 2 (37 clocks) instead of 133, made by a sed rule in
+formal/ddc/formal.mk. A carrier's output is then released 37 clocks after it
+starts to run, so the 48 clocks of the proof include outputs of every
+carrier that depend on the mixer, both halfbands and the output register. The
+reduction leaves out the run counters at their real width and the outputs
+after the first 48 clocks, in which the full filter history of the second
+halfband is in use. The shared second halfband alone is proved to 96 clocks
+(formal-ddc-hb2-v<n>).
+
 The correlator proof reads a copy of iw_pkg in which FftN is 4 and FftLog2 is
 2, made by a sed rule in formal/sync/formal.mk, so that the running sums,
 the middle and the oldest sample of a window are all in use within the depth.
@@ -70,13 +94,100 @@ That harness also replaces iw_ram_1p by a model with the same behaviour and
 packed storage, because its helper properties compare the memory words of the
 two copies by hierarchical name and Yosys reads no unpacked memory word that
 way. All correlator registers reset to zero, so the harness holds rst_ni high
-and starts both copies from zero.
+and starts both copies from zero. The helper properties read the pipeline and
+window registers of iw_sync_corr by name (count_q, wptr_q, sum_re_q, sum_im_q,
+energy_q, run_*_q, ram_rdata, s1_q to s11_q and their data registers).
 
-The helper properties of the correlator harness state that every register and
-memory word of another carrier agrees in the two copies. They hold to the
-depth given, but they did not give an induction proof. Both yices and
-bitwuzla ran for minutes on the first induction step without an answer, and
-BMC past about 22 clocks grows too slow for the time limit.
+In the write-side proof of iw_chest only the payload of the victim's bins
+differs. Their valid bits, symbol kinds, epochs, first and last flags and
+timing are shared by the two copies, so a fault in which the mere timing of
+one carrier's symbols disturbs another is outside that proof. The harness
+reads info_now inside iw_chest_write for the carrier of the continual-pilot
+outputs.
+
+Transform scheduler
+-------------------
+
+The scheduler harness drives iw_fft_sched with four carriers in their slots
+as the framer does: whole symbols in consecutive slots of their carrier, cut
+only by a restart, with epochs that change only with a restart. The start of
+two symbols of one carrier are at least 4.5 transform lengths of clocks
+apart, a symbol with its eighth-length prefix, which is the load of 8/9 of
+the specification. Restarts are free. A checker (iw_fft_sched_check, ports
+only) keeps a shadow of every completed symbol until its transform starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - read_once_p
+     - a transform starts only on a buffer holding a completed symbol that
+       has not been transformed, so every symbol is transformed at most once
+   * - read_in_order_p
+     - the symbols of a carrier are transformed in the order they completed
+   * - complete_free_p
+     - a symbol completes only into a buffer whose previous symbol has been
+       transformed, so none is overwritten before its transform
+   * - wait_bound_p
+     - a completed symbol waits at most 3 FftLen + 1 clocks for its
+       transform, which is within one symbol period and so within four
+   * - no_drop_p
+     - the scheduler drops no symbol
+
+Together, read_once_p, complete_free_p and wait_bound_p give that every
+completed symbol is transformed exactly once unless a restart of its carrier
+flushes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Size
+     - Engine and depth
+   * - formal-fft-sched-bmc4
+     - transform length 4, four carriers, symbols 18 clocks apart
+     - abc bmc3, bmc 40 (two symbols of every carrier)
+   * - formal-fft-sched-bmc8
+     - transform length 8, four carriers, symbols 36 clocks apart
+     - abc bmc3, bmc 48
+   * - formal-fft-sched-cover4
+     - length 4
+     - smtbmc yices, cover 24: every carrier's transform starts
+
+Look-ahead allpass
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - What is proved
+     - Size, engine and depth
+   * - formal-fe-unfold
+     - the unfolded look-ahead section (iw_fe_ap_lookahead) equals the serial
+       form of the same quantized recursion from any common state
+     - 8 bits, a = 7/8, smtbmc yices, unbounded by 2-induction
+   * - formal-fe-exact
+     - with widths that do not round, the look-ahead section equals the
+       original serial allpass y[n] = a x[n] + x[n-1] - a y[n-1]
+     - 20 bits, a = 5/8, inputs scaled by 2^12, smtbmc bitwuzla, bmc 5 (two
+       clocks, four samples, from reset)
+   * - formal-fe-decay
+     - from any state, with zero input the output of the serial section
+       (iw_fe_ap_serial) is zero from clock 30 on and that of the look-ahead
+       section from clock 18 on
+     - 8 bits, a = 7/8, smtbmc bitwuzla, bmc 32
+
+formal-fe-unfold reads previous_q, feed_q and output_q of the look-ahead
+section by name, because the common starting state is stated on them.
+formal-fe-exact is bounded because the original recursion grows its word
+length by the coefficient's fraction bits every sample, so it stays exact
+for a few samples only. formal-fe-decay observes the outputs only. Once the
+zero input has passed the pipeline of a section, a zero output leaves all of
+its registers zero, so the output bound is also the bound for the state. The
+bmc task of fe_unfold.sby (formal-fe-unfold-bmc, 24 clocks) runs on its own;
+the unbounded formal-fe-unfold covers it.
 
 Restart, epoch and in-flight count
 ----------------------------------
@@ -86,7 +197,8 @@ formal-csr-carrier proves iw_csr_carrier with all inputs free, unbounded, by
 the last restart, the age of the oldest restart request that has not been
 served, and a model of the in-flight count built from the event rules of the
 internal streams. Helper properties tie the holdoff counter of the unit to
-these counts, which makes the proof close at depth 4.
+these counts, which makes the proof close at depth 4. They read holdoff_q,
+restart_pending_q, flight_q and gap_set_q of the unit by name.
 
 .. list-table::
    :header-rows: 1
@@ -107,17 +219,20 @@ these counts, which makes the proof close at depth 4.
      - gap_set pulses one clock after a restart that found a non-zero count,
        and after every fft_drop_data
 
-The in-flight model assumes that the events keep the count within 0 to 255
-and that no data_start, out_admit, out_drop or fft_drop_data arrives in the
-clock of a restart. The unit drops such an event, and the specification does
-not say which epoch it belongs to.
+The harness withholds the counted events (data_start, out_admit, out_drop and
+fft_drop_data) of a clock in which they would take the model count out of 0
+to 255 or which is a restart clock. The unit drops events of a restart clock,
+and the specification does not say which epoch they belong to.
 
 Output admission and reservation
 --------------------------------
 
 The eq harness drives iw_eq_buffer as iw_eq does. A symbol is reserved only
 while space_o is high, and an RE is written only while the harness owes REs
-to admitted symbols. The RAM data are free.
+to admitted symbols; the harness masks reserve_i and valid_i to that effect.
+The RAM data are free. The properties read reserved_q, words_q, half_q,
+desc_count_q, desc_rd_q, desc_wr_q, desc_pop, rd_idx_q, out_count_q and
+flight_q of the unit by name.
 
 .. list-table::
    :header-rows: 1
@@ -161,113 +276,6 @@ reserved at once in both. The properties are the following.
   frame, data index and gap flag are those of the oldest admitted symbol that
   has not ended.
 
-Proofs of other units
----------------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Job
-     - What is proved
-     - Size, engine and depth
-   * - formal-fft-sched-bmc8, -bmc16
-     - the FFT scheduler transforms every completed symbol once, in order per
-       carrier, within the wait bound, and drops none at the specified load
-     - transform length 8 (64 clocks) and 16 (80 clocks), smtbmc yices, bmc
-   * - formal-fft-sched-cover8
-     - a read from the last symbol buffer is reachable
-     - length 8, cover
-   * - formal-fe-unfold, formal-fe-unfold-bmc
-     - the unfolded look-ahead allpass equals the serial form of the same
-       quantized recursion from any common state
-     - 2-induction, and bmc 24
-   * - formal-fe-exact
-     - with widths that do not round, the look-ahead section equals the
-       original serial allpass (a = 5/8)
-     - bmc 8
-   * - formal-fe-decay
-     - from any state, zero input brings the serial section to zero within 30
-       clocks and the look-ahead section within 18 (a = 7/8, 8 bits)
-     - bmc 32
-
-These jobs are defined beside their harnesses in formal/fft/ and formal/fe/
-and were not run with the jobs above.
-
-Simulation counterparts
------------------------
-
-The properties of single units also run in Verilator as concurrent SVA in the
-unit RTL. They are restart_spacing_a, restart_bumps_epoch_a,
-epoch_only_on_restart_a and cfg_only_on_restart_a in iw_csr_carrier, and
-reserved_in_range_a, out_no_overflow_a, desc_no_overflow_a,
-reserved_per_symbol_a and desc_three_a in iw_eq_buffer. The miters need two
-copies of a unit, and the harness properties need the harness counters, so
-their IW_ASSERT forms are read only with the harness and are not run in the
-unit testbenches.
-
-Results
--------
-
-The jobs below were run on one host with other builds sharing its eight cores.
-A copy of iw_sync_corr with a seeded fault that gives the victim's rows the
-label of another carrier failed formal-sync-corr-v1 at step 9, which shows that
-the miter sees such a fault.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Job
-     - Result
-     - Time (s)
-   * - formal-ddc-hb2-v0 .. v3
-     - pass
-     - 82 to 94 each
-   * - formal-sync-corr-v0 .. v3
-     - pass
-     - 19 to 24 each
-   * - formal-chest-write-v0 .. v3
-     - pass
-     - 55 to 62 each
-   * - formal-csr-carrier
-     - pass (induction)
-     - 1
-   * - formal-eq-buffer-prove
-     - pass (induction)
-     - 1
-   * - formal-eq-buffer-prove_full
-     - pass (induction)
-     - 6
-   * - formal-eq-buffer-order
-     - pass
-     - 29
-   * - formal-eq-buffer-cover
-     - reached at step 12
-     - 1
-
-What is not proved
-------------------
-
-* The whole iw_ddc was tried as a miter. BMC reached 55 of the 180 clocks
-  that a carrier needs before its first valid output in about four minutes,
-  so only the shared halfband is proved. The mixer and the first halfband are separate
-  instances per carrier.
-* The correlator and the write side of iw_chest are proved to a bound only.
-  The chest write depth does not reach the end of a symbol (777 bins), so the
-  done event and the slot wrap after five symbols are not covered.
-* iw_chest_meas, iw_chest_jobs and iw_chest_engine have no isolation proof.
-  The engine needs several stored symbols before its first output, far beyond
-  any depth that runs here.
-* The framer, derotator, integer offset search and loops of iw_sync have no
-  proof.
-* Delivery of data values through the output buffer is not proved, because
-  the proof leaves the RAM data free. Progress of the output is not proved,
-  because tready is free.
-* hb2 takes the taps of the clock in which rst_ni is low under the carrier
-  label of the clock before, so the first outputs after reset carry another
-  carrier's samples. The harness keeps the victim's data identical while
-  rst_ni is low. iw_ddc hides these outputs, because valid stays low until a
-  carrier has run for its settling time.
-
 Equivalence of surviving mutants
 --------------------------------
 
@@ -276,6 +284,7 @@ be observed. Each is shown equivalent to the unmutated RTL by eqy with the
 mutated register left unmatched, so that the partition reaches the outputs,
 and with the abc pdr engine from one zero initial state shared by both
 designs. Each setup was checked against a control change that must fail.
+These runs are part of FORMAL_JOBS.
 
 .. list-table::
    :header-rows: 1
@@ -292,3 +301,98 @@ designs. Each setup was checked against a control change that must fail.
    * - ``make equiv-fe-m27``
      - M27, stage-2 choice applied to an invalid or failed first step
      - iw_fe_planner
+
+Simulation counterparts
+-----------------------
+
+Yosys reads only one-expression assertions, so each property is written a
+second time as concurrent SVA, with an implication where the proof form is
+a disjunction, and run in Verilator. The harness forms use the IW_CHECK macro
+of formal/iw_formal.svh, which stays on when IW_NO_ASSERT turns the unit
+assertions off and is empty under IW_FORMAL.
+
+``make test-formal-sva`` builds one testbench (formal/sva/tb_formal_sva.sv)
+that holds every harness at the full size of the design (1,024-point
+symbols, the real settling time, a 2,048-entry output buffer) with the unit
+assertions off, as in the proofs, and drives random inputs for 200,000
+clocks. Restarts, epoch changes and plan changes are rare, so that carriers
+run long enough for their outputs to be released. It prints how often each
+harness saw an output of a carrier other than the victim.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Concurrent form
+     - Simulation target
+   * - hb2_same_carrier_a, hb2_isolated_a (iw_ddc_hb2_miter)
+     - ``make test-formal-sva``
+   * - ddc_same_carrier_a, ddc_isolated_a (iw_ddc_miter)
+     - ``make test-formal-sva``
+   * - corr_same_carrier_a, corr_isolated_a (iw_sync_corr_miter)
+     - ``make test-formal-sva``
+   * - start_isolated_a, done_isolated_a, cp_isolated_a, word_isolated_a,
+       pilot_isolated_a (iw_chest_write_miter)
+     - ``make test-formal-sva``
+   * - jobs_valid_same_a, jobs_isolated_a, jobs_lookup_isolated_a
+       (iw_chest_jobs_miter)
+     - ``make test-formal-sva``
+   * - meas_timing_same_a, meas_done_isolated_a, meas_isolated_a,
+       meas_noise_isolated_a (iw_chest_meas_miter)
+     - ``make test-formal-sva-meas``
+   * - restart_spacing_a, restart_served_a, epoch_steps_a, cfg_held_a,
+       flight_count_a, gap_set_a (iw_csr_carrier_prove)
+     - ``make test-formal-sva``; restart_spacing_a, restart_bumps_epoch_a,
+       epoch_only_on_restart_a and cfg_only_on_restart_a also in the unit
+       RTL, run by ``make test-csr``
+   * - reserve_conserved_a, reserve_per_symbol_a, desc_no_overflow_a,
+       beat_admitted_a, last_on_symbol_end_a, v_in_order_a, symbol_order_a
+       (iw_eq_buffer_prove)
+     - ``make test-formal-sva``; reserved_in_range_a, out_no_overflow_a,
+       desc_no_overflow_a, reserved_per_symbol_a and desc_three_a also in
+       the unit RTL, run by the eq unit tests
+   * - read_once_a, read_in_order_a, complete_free_a, wait_bound_a,
+       no_drop_a (iw_fft_sched_check)
+     - ``make test-fft-sched-props`` (length 16, 400,000 clocks)
+   * - UnfoldMatchesSerial, ExactNoRounding, LookaheadIsExact, SerialDecays,
+       LookaheadDecays (dv/fe/tb_fe_sections.sv)
+     - ``make test-fe-sections``
+
+The helper properties that only serve an induction, and the IW_PROVE lines
+inside the units, have no separate simulation form.
+
+Results
+-------
+
+RESULTS_PLACEHOLDER
+
+What is not proved
+------------------
+
+* The write side, the whole DDC, the shared halfband, the correlator and the
+  scheduler are proved to a bound only. The chest write depth does not reach
+  the end of a symbol (777 bins), so the done event and the slot wrap after
+  five symbols are not covered.
+* The correlator was tried unbounded with its helper properties (induction,
+  yices and bitwuzla) and without them (abc pdr). Neither finished in five
+  minutes, and BMC past about 22 clocks grows too slow for the time limit.
+* The scheduler was tried unbounded at transform length 4 with abc pdr, which
+  had not converged after three minutes. BMC at length 8 to 64 clocks took
+  about 11 minutes.
+* iw_chest_jobs and iw_chest_meas have isolation harnesses
+  (formal-chest-jobs-v<n>, formal-chest-meas-v<n>) at a reduced width of
+  frames, epochs, offsets and phases, which run on their own and are not in
+  FORMAL_JOBS. The job queue proof did not pass its third clock within five
+  minutes with either abc or yices. The measurement harness fails in
+  simulation (``make test-formal-sva-meas``), see below.
+* iw_chest_engine has no isolation proof. The engine needs several stored
+  symbols before its first output, far beyond any depth that runs here.
+* The framer, derotator, integer offset search and loops of iw_sync have no
+  proof.
+* Delivery of data values through the output buffer is not proved, because
+  the proof leaves the RAM data free. Progress of the output is not proved,
+  because tready is free.
+* hb2 takes the taps of the clock in which rst_ni is low under the carrier
+  label of the clock before, so the first outputs after reset carry another
+  carrier's samples. The harnesses keep the victim's inputs identical while
+  rst_ni is low. iw_ddc hides these outputs, because valid stays low until a
+  carrier has run for its settling time.

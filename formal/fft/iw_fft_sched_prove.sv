@@ -28,9 +28,16 @@ module iw_fft_sched_prove
   end
   assume property (@(posedge clk_i) rst_ni == started_q);
 
-  // fields that only ride along are held at zero to keep the state small
-  assume property (@(posedge clk_i) tag_i.frame == '0 && tag_i.data_index == '0
-      && tag_i.win_offset == '0 && tag_i.bin_shift == '0);
+  // fields that only ride along are held at zero, so their registers drop out of the model
+  tag_t tag;
+
+  always_comb begin
+    tag = tag_i;
+    tag.frame = '0;
+    tag.data_index = '0;
+    tag.win_offset = '0;
+    tag.bin_shift = '0;
+  end
 
   // slot rule
   logic [1:0] slot_q;
@@ -41,7 +48,7 @@ module iw_fft_sched_prove
       slot_q <= slot_q + 1'b1;
     end
   end
-  assume property (@(posedge clk_i) !valid_i || tag_i.carrier == slot_q);
+  assume property (@(posedge clk_i) !valid_i || tag.carrier == slot_q);
 
   // epochs change only with a restart
   epoch_t [Carriers-1:0] epoch_q;
@@ -58,7 +65,7 @@ module iw_fft_sched_prove
   logic [Carriers-1:0][AddrW-1:0] count_q;
   logic [Carriers-1:0][SpaceW-1:0] space_q;
 
-  assign current = valid_i && (tag_i.epoch == epoch_i[tag_i.carrier]) && !restart_i[tag_i.carrier];
+  assign current = valid_i && (tag.epoch == epoch_i[tag.carrier]) && !restart_i[tag.carrier];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -72,12 +79,12 @@ module iw_fft_sched_prove
         end
         if (restart_i[c]) begin
           inside_q[c] <= 1'b0;
-        end else if (current && 32'(tag_i.carrier) == c) begin
-          if (tag_i.first) begin
+        end else if (current && 32'(tag.carrier) == c) begin
+          if (tag.first) begin
             space_q[c] <= SpaceW'(1);
           end
-          inside_q[c] <= (tag_i.first || inside_q[c]) && !tag_i.last;
-          count_q[c]  <= tag_i.first ? AddrW'(1) : count_q[c] + 1'b1;
+          inside_q[c] <= (tag.first || inside_q[c]) && !tag.last;
+          count_q[c]  <= tag.first ? AddrW'(1) : count_q[c] + 1'b1;
         end
       end
     end
@@ -87,16 +94,16 @@ module iw_fft_sched_prove
   always_comb begin
     for (int c = 0; c < Carriers; c++) begin
       slot_ok[c] = 1'b1;
-      if (current && 32'(tag_i.carrier) == c) begin
-        if (tag_i.first) begin
-          slot_ok[c] = !inside_q[c] && (32'(space_q[c]) >= MinSpace) && !tag_i.last;
+      if (current && 32'(tag.carrier) == c) begin
+        if (tag.first) begin
+          slot_ok[c] = !inside_q[c] && (32'(space_q[c]) >= MinSpace) && !tag.last;
         end else begin
-          slot_ok[c] = inside_q[c] && (tag_i.last == (count_q[c] == AddrW'(FftLen - 1)));
+          slot_ok[c] = inside_q[c] && (tag.last == (count_q[c] == AddrW'(FftLen - 1)));
         end
       end
       // no gap inside a symbol
       if (inside_q[c] && 32'(slot_q) == c && !restart_i[c]) begin
-        slot_ok[c] = slot_ok[c] && current && 32'(tag_i.carrier) == c;
+        slot_ok[c] = slot_ok[c] && current && 32'(tag.carrier) == c;
       end
     end
   end
@@ -122,7 +129,7 @@ module iw_fft_sched_prove
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .valid_i      (valid_i),
-      .tag_i        (tag_i),
+      .tag_i        (tag),
       .epoch_i      (epoch_i),
       .restart_i    (restart_i),
       .write_o      (write),
