@@ -110,10 +110,11 @@ Transform scheduler
 
 The scheduler harness drives iw_fft_sched with four carriers in their slots
 as the framer does: whole symbols in consecutive slots of their carrier, cut
-only by a restart, with epochs that change only with a restart. The start of
-two symbols of one carrier are at least 4.5 transform lengths of clocks
-apart, a symbol with its eighth-length prefix, which is the load of 8/9 of
-the specification. Restarts are free. A checker (iw_fft_sched_check, ports
+only by a restart, with epochs that change only with a restart. Two symbols
+of one carrier start at least 4.5 FftLen clocks apart, the length of a symbol
+with its prefix of an eighth, which is the load of 8/9 of the
+specification. Restarts are free, and the tag fields that only ride along
+(frame, data index, window offset, bin shift) are driven at zero. A checker (iw_fft_sched_check, ports
 only) keeps a shadow of every completed symbol until its transform starts.
 
 .. list-table::
@@ -145,14 +146,16 @@ flushes it.
    * - Job
      - Size
      - Engine and depth
+   * - formal-fft-sched-bmc2
+     - transform length 2, four carriers, symbols 9 clocks apart
+     - abc bmc3, bmc 32 (three and a half symbol periods, three symbols of
+       every carrier)
    * - formal-fft-sched-bmc4
      - transform length 4, four carriers, symbols 18 clocks apart
-     - abc bmc3, bmc 40 (two symbols of every carrier)
-   * - formal-fft-sched-bmc8
-     - transform length 8, four carriers, symbols 36 clocks apart
-     - abc bmc3, bmc 48
-   * - formal-fft-sched-cover4
-     - length 4
+     - abc bmc3, bmc 28 (the first symbol of every carrier and its
+       transform)
+   * - formal-fft-sched-cover2
+     - length 2
      - smtbmc yices, cover 24: every carrier's transform starts
 
 Look-ahead allpass
@@ -377,7 +380,9 @@ What is not proved
   minutes, and BMC past about 22 clocks grows too slow for the time limit.
 * The scheduler was tried unbounded at transform length 4 with abc pdr, which
   had not converged after three minutes. BMC at length 8 to 64 clocks took
-  about 11 minutes.
+  about 11 minutes with yices and more than five with abc, and at length 4 to
+  40 clocks more than five minutes, so the CI jobs use lengths 2 and 4 to
+  the depths above. They do not reach a second symbol at length 4.
 * iw_chest_jobs and iw_chest_meas have isolation harnesses
   (formal-chest-jobs-v<n>, formal-chest-meas-v<n>) at a reduced width of
   frames, epochs, offsets and phases, which run on their own and are not in

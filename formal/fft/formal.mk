@@ -1,12 +1,12 @@
-FFT_FORMAL_JOBS := formal-fft-sched-bmc4 formal-fft-sched-bmc8 formal-fft-sched-cover4
+FFT_FORMAL_JOBS := formal-fft-sched-bmc2 formal-fft-sched-bmc4 formal-fft-sched-cover2
 FORMAL_JOBS += $(FFT_FORMAL_JOBS)
 
 FFT_FORMAL_BUILD := $(BUILD)/formal/fft
 
 .PHONY: $(FFT_FORMAL_JOBS)
 
-# four carriers at a load of 8/9, bmc4: 40 clocks from reset at length 4, bmc8: 48 clocks at
-# length 8, cover4: every carrier read within 24 clocks at length 4
+# four carriers at a load of 8/9, bmc2: 32 clocks (three and a half symbol periods) from
+# reset at transform length 2, bmc4: 28 clocks at length 4, cover2: every carrier read within 24
 $(FFT_FORMAL_JOBS): formal-fft-sched-%:
 	mkdir -p $(FFT_FORMAL_BUILD)
 	cd $(IW_ROOT)/formal/fft && sby -f -d $(FFT_FORMAL_BUILD)/$* fft_sched.sby $* \

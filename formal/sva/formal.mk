@@ -24,7 +24,8 @@ FORMAL_SVA_SRC := $(IW_ROOT)/rtl/iw_pkg.sv $(IW_ROOT)/rtl/iw_ram_1p.sv $(IW_ROOT
 $(FORMAL_SVA_SIM): $(FORMAL_SVA_SRC) $(IW_ROOT)/formal/iw_formal.svh
 	mkdir -p $(FORMAL_SVA_BUILD)
 	$(VERILATOR) --binary --timing --assert -DIW_NO_ASSERT --x-initial 0 --x-assign 0 \
-	  -Wno-fatal -Wno-lint -Wno-style -Mdir $(FORMAL_SVA_BUILD)/obj --top-module tb_formal_sva -j 4 -O2 \
+	  -Wno-fatal -Wno-lint -Wno-style -Mdir $(FORMAL_SVA_BUILD)/obj --top-module tb_formal_sva -j 4 \
+	  --output-split 4000 -MAKEFLAGS OPT_FAST=-O1 \
 	  +incdir+$(IW_ROOT)/rtl +incdir+$(IW_ROOT)/formal $(FORMAL_SVA_SRC) \
 	  > $(FORMAL_SVA_BUILD)/build.log 2>&1 || (tail -40 $(FORMAL_SVA_BUILD)/build.log; exit 1)
 
