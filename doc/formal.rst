@@ -49,13 +49,6 @@ and differ for reasons that have nothing to do with isolation.
      - Outputs compared
      - Size
      - Engine and depth
-   * - formal-ddc-whole-v<n>
-     - iw_ddc with its mixers, first halfbands, shared second halfband, run
-       counters and output register
-     - valid, data, plan and restart
-     - sample_o in the slots of other carriers, its carrier always
-     - full width, settling time cut to 37 clocks
-     - abc bmc3, bmc 48
    * - formal-ddc-hb2-v<n>
      - iw_ddc_hb2, the filter shared by the four carriers
      - data, restart
@@ -77,15 +70,13 @@ and differ for reasons that have nothing to do with isolation.
      - full width
      - smtbmc bitwuzla, bmc 48
 
-The whole-unit DDC proof reads a copy of iw_ddc_pkg in which SettleClocks is
-Latency + 2 (37 clocks) instead of 133, made by a sed rule in
-formal/ddc/formal.mk. A carrier's output is then released 37 clocks after it
-starts to run, so the 48 clocks of the proof include outputs of every
-carrier that depend on the mixer, both halfbands and the output register. The
-reduction leaves out the run counters at their real width and the outputs
-after the first 48 clocks, in which the full filter history of the second
-halfband is in use. The shared second halfband alone is proved to 96 clocks
-(formal-ddc-hb2-v<n>).
+The whole iw_ddc has a miter too (formal-ddc-whole-v<n>, formal/ddc), in
+which copy b takes valid, data, plan and restart of the victim from its own
+inputs and sample_o is compared in the slots of other carriers. It reads a
+copy of iw_ddc_pkg in which SettleClocks is Latency + 2 (37 clocks) instead of
+133, made by a sed rule in formal/ddc/formal.mk, so that outputs are released
+within a short depth. It does not finish in the time limit and is not in
+FORMAL_JOBS (see What is not proved).
 
 The correlator proof reads a copy of iw_pkg in which FftN is 4 and FftLog2 is
 2, made by a sed rule in formal/sync/formal.mk, so that the running sums,
@@ -287,7 +278,8 @@ be observed. Each is shown equivalent to the unmutated RTL by eqy with the
 mutated register left unmatched, so that the partition reaches the outputs,
 and with the abc pdr engine from one zero initial state shared by both
 designs. Each setup was checked against a control change that must fail.
-These runs are part of FORMAL_JOBS.
+``make formal`` runs equiv-fe-m27. The other two take several cores for longer
+than the time limit and run on their own (see Results).
 
 .. list-table::
    :header-rows: 1
@@ -319,8 +311,21 @@ that holds every harness at the full size of the design (1,024-point
 symbols, the real settling time, a 2,048-entry output buffer) with the unit
 assertions off, as in the proofs, and drives random inputs for 200,000
 clocks. Restarts, epoch changes and plan changes are rare, so that carriers
-run long enough for their outputs to be released. It prints how often each
-harness saw an output of a carrier other than the victim.
+run long enough for their outputs to be released, and the write side gets
+whole symbols of bins in order with gaps, now and then cut short. The run
+prints how often each harness saw an output of a carrier other than the
+victim. With seed 1 these were 90,937 DDC samples, 147,291 correlator rows,
+44,833 symbol memory writes, 18,283 queue heads, 25 restarts and 142,068
+output beats, and every check held.
+
+The measurement harness runs only in ``make test-formal-sva-meas`` (the same
+testbench with +meas), because it fails there. With seed 1, meas_isolated_a
+fails at 371,105 ns: a measurement of another carrier differs between the two
+copies. Its continual-pilot events arrive on every other clock and its done,
+search and reference-sum events at any time, which the write side does not
+do, and the unit's own assertions on its input timing are off as in the
+proofs. Whether an event order that the write side can produce leads to
+the same difference is not yet known.
 
 .. list-table::
    :header-rows: 1
@@ -366,31 +371,136 @@ inside the units, have no separate simulation form.
 Results
 -------
 
-RESULTS_PLACEHOLDER
+One run of ``make formal`` with eight jobs at once took 464 s of wall time.
+The host was shared with other builds at a load average of 50 to 64 on its
+eight cores, so every job had a fraction of a core, and the wall times below
+are pessimistic. The processor time is that of the job's tools, so it is close
+to the wall time of the job on an idle core. The processor time of a job
+stopped at its limit counts only the tools that had ended.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Result
+     - Wall time (s)
+     - Processor time (s)
+   * - formal-ddc-hb2-v0 .. v3
+     - stopped at the 300 s limit, v0 at step 83 of 96
+     - 302 to 303
+     - more than 92 to 107
+   * - formal-sync-corr-v0 .. v3
+     - pass
+     - 65 to 95
+     - 33 to 47
+   * - formal-chest-write-v0 .. v3
+     - pass
+     - 141 to 149
+     - 68 to 72
+   * - formal-fft-sched-bmc2
+     - pass
+     - 142
+     - 65
+   * - formal-fft-sched-bmc4
+     - pass
+     - 28
+     - 13
+   * - formal-fft-sched-cover2
+     - reached
+     - 15
+     - 6
+   * - formal-fe-unfold
+     - pass (induction)
+     - 30
+     - 14
+   * - formal-fe-exact
+     - pass
+     - 34
+     - 16
+   * - formal-fe-decay
+     - pass
+     - 21
+     - 6
+   * - formal-csr-carrier
+     - pass (induction)
+     - 3
+     - 1
+   * - formal-eq-buffer-prove
+     - pass (induction)
+     - 3
+     - 1
+   * - formal-eq-buffer-prove_full
+     - pass (induction)
+     - 10
+     - 4
+   * - formal-eq-buffer-order
+     - pass
+     - 80
+     - 38
+   * - formal-eq-buffer-cover
+     - reached
+     - 6
+     - 2
+   * - equiv-fe-m27
+     - pass
+     - 102
+     - 50
+
+The processor times add up to about 1,060 s, counting about 100 s for each
+halfband job, which is what those jobs took on an idle host before. On eight
+idle cores ``make formal`` therefore takes about three minutes, bounded by
+the longest job, and on two cores about nine minutes.
+
+equiv-chest-m11 and equiv-sync-m16 are in FORMAL_JOBS but not in the list of
+``make formal`` (FORMAL_OUTSIDE_CI in the top Makefile). Each runs eqy with
+four solvers at once. In the same run they were stopped at 420 s with 264 of
+611 and 390 of 1,472 partitions done, so they need several cores for well
+over the limit. They run on their own with ``make equiv-chest-m11`` and
+``make equiv-sync-m16``, under the limits of their own rules (1,500 s and
+2,400 s).
 
 What is not proved
 ------------------
 
-* The write side, the whole DDC, the shared halfband, the correlator and the
-  scheduler are proved to a bound only. The chest write depth does not reach
-  the end of a symbol (777 bins), so the done event and the slot wrap after
-  five symbols are not covered.
-* The correlator was tried unbounded with its helper properties (induction,
-  yices and bitwuzla) and without them (abc pdr). Neither finished in five
-  minutes, and BMC past about 22 clocks grows too slow for the time limit.
+* The write side, the shared halfband, the correlator and the scheduler are
+  proved to a bound only. The chest write depth does not reach the end of a
+  symbol (777 bins), so the done event and the slot wrap after five symbols
+  are not covered.
+* Isolation of the whole iw_ddc is not proved. Reading and preparing the two
+  copies took about 290 s of processor time, and abc bmc3 then stalled at
+  clock 39, two clocks after the reduced settling time, when 25 minutes of
+  wall time ran out. Only the shared halfband is proved; the mixer and the
+  first halfband are separate instances per carrier. The run of
+  ``make test-formal-sva`` checks the same miter at the full settling time in
+  simulation.
+* The correlator was tried unbounded with its helper properties at 4-point
+  and 2-point symbols (yices, 3-induction) and without them (abc pdr). The
+  induction step failed or ran out of time, and BMC past about 22 clocks
+  grows too slow for the time limit.
 * The scheduler was tried unbounded at transform length 4 with abc pdr, which
   had not converged after three minutes. BMC at length 8 to 64 clocks took
   about 11 minutes with yices and more than five with abc, and at length 4 to
   40 clocks more than five minutes, so the CI jobs use lengths 2 and 4 to
   the depths above. They do not reach a second symbol at length 4.
 * iw_chest_jobs and iw_chest_meas have isolation harnesses
-  (formal-chest-jobs-v<n>, formal-chest-meas-v<n>) at a reduced width of
-  frames, epochs, offsets and phases, which run on their own and are not in
-  FORMAL_JOBS. The job queue proof did not pass its third clock within five
-  minutes with either abc or yices. The measurement harness fails in
-  simulation (``make test-formal-sva-meas``), see below.
-* iw_chest_engine has no isolation proof. The engine needs several stored
-  symbols before its first output, far beyond any depth that runs here.
+  (formal-chest-jobs-v<n>, formal-chest-meas-v<n>) that read a copy of iw_pkg
+  with 2-bit frames and epochs, 4-bit window offsets and phases and 3-bit bin
+  shifts. They run on their own and are not in FORMAL_JOBS. The job queue
+  proof did not get past its third clock in five minutes with abc bmc3 or
+  yices, and the measurement proof did not finish either. In copy b of the
+  queue harness the data index, window offset, bin shift and phase of the
+  victim's done events and the shift of its search results differ; in the
+  measurement harness its continual-pilot values, window offsets and
+  reference sums differ. The concurrent form of the queue harness passes in
+  ``make test-formal-sva``; that of the measurement harness fails in
+  ``make test-formal-sva-meas`` (see Simulation counterparts).
+* iw_chest_engine has no isolation harness. A job covers the 768 active
+  subcarriers of a symbol, so a job of the victim followed by a job of
+  another carrier lies far beyond any depth that runs here, and the pilot
+  tables of iw_chest_tables_pkg are written for 768 subcarriers, so a copy of
+  the package with fewer cannot simply be made. Since the queue harness,
+  which is smaller, did not get past its third clock, no engine harness was
+  written.
 * The framer, derotator, integer offset search and loops of iw_sync have no
   proof.
 * Delivery of data values through the output buffer is not proved, because

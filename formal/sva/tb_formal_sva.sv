@@ -258,6 +258,8 @@ module tb_formal_sva;
   fe_plan_t victim_plan_q;
   epoch_t [NumCarriers-1:0] epoch_q;
   logic [NumCarriers-1:0][15:0] threshold_q;
+  tag_t bin_tag_q;
+  logic signed [VExtW-1:0] bin_v_q = 11'sd1000;
 
   task automatic drive();
     pool_t pool;
@@ -309,9 +311,23 @@ module tb_formal_sva;
     corr_victim_epoch = epoch_q[3] + epoch_t'(rare(1));
     corr_victim_threshold = pool[64+:16];
 
+    // whole symbols of bins v = -4 .. 772 in order, with gaps, now and then cut short
     pool = fresh();
     write_bin = bin_t'(pool[0+:$bits(bin_t)]);
-    write_bin.tag.epoch = epoch_q[write_bin.tag.carrier];
+    write_bin.valid = 1'b0;
+    if (rare(11) || (bin_v_q > $signed(VExtW'(NumActive + GuardBins)))) begin
+      bin_tag_q = tag_t'(pool[400+:$bits(tag_t)]);
+      bin_v_q = -VExtW'(signed'(GuardBins));
+    end
+    if (!rare(2)) begin
+      write_bin.valid = 1'b1;
+      write_bin.tag = bin_tag_q;
+      write_bin.tag.epoch = epoch_q[bin_tag_q.carrier];
+      write_bin.tag.first = bin_v_q == -VExtW'(signed'(GuardBins));
+      write_bin.tag.last = bin_v_q == VExtW'(NumActive + GuardBins);
+      write_bin.v = bin_v_q;
+      bin_v_q = bin_v_q + 1'b1;
+    end
     write_epoch = epoch_q;
     write_victim_data = cplx_t'(pool[256+:32]);
     write_victim_frame = pool[288+:FrameW];
