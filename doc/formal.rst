@@ -315,17 +315,17 @@ run long enough for their outputs to be released, and the write side gets
 whole symbols of bins in order with gaps, now and then cut short. The run
 prints how often each harness saw an output of a carrier other than the
 victim. With seed 1 these were 90,937 DDC samples, 147,291 correlator rows,
-44,833 symbol memory writes, 18,283 queue heads, 25 restarts and 142,068
-output beats, and every check held.
+44,833 symbol memory writes, 18,283 queue heads, 454 measurements, 25
+restarts and 142,068 output beats, and every check held.
 
-The measurement harness runs only in ``make test-formal-sva-meas`` (the same
-testbench with +meas), because it fails there. With seed 1, meas_isolated_a
-fails at 371,105 ns: a measurement of another carrier differs between the two
-copies. Its continual-pilot events arrive on every other clock and its done,
-search and reference-sum events at any time, which the write side does not
-do, and the unit's own assertions on its input timing are off as in the
-proofs. Whether an event order that the write side can produce leads to
-the same difference is not yet known.
+The measurement harness gets its events under the input rules that
+iw_chest_meas asserts: one reference sum, one done event and one search
+result pending at a time, and no R capture during a copy to the previous
+pilots. The testbench reads the pending flags from copy a. Without these
+rules, meas_isolated_a failed at 371,105 ns with seed 1, a few clocks after a
+reference sum of another carrier arrived while the victim's was pending,
+which the unit does not allow. The proof harness does not state these rules
+yet, because they are stated on registers of the unit.
 
 .. list-table::
    :header-rows: 1
@@ -346,7 +346,7 @@ the same difference is not yet known.
      - ``make test-formal-sva``
    * - meas_timing_same_a, meas_done_isolated_a, meas_isolated_a,
        meas_noise_isolated_a (iw_chest_meas_miter)
-     - ``make test-formal-sva-meas``
+     - ``make test-formal-sva``
    * - restart_spacing_a, restart_served_a, epoch_steps_a, cfg_held_a,
        flight_count_a, gap_set_a (iw_csr_carrier_prove)
      - ``make test-formal-sva``; restart_spacing_a, restart_bumps_epoch_a,
@@ -446,10 +446,11 @@ stopped at its limit counts only the tools that had ended.
      - 102
      - 50
 
-The processor times add up to about 1,060 s, counting about 100 s for each
-halfband job, which is what those jobs took on an idle host before. On eight
-idle cores ``make formal`` therefore takes about three minutes, bounded by
-the longest job, and on two cores about nine minutes.
+The four halfband jobs reached the limit only because of the load. Run alone
+afterwards, formal-ddc-hb2-v0 passed in 261 s of wall time and 137 s of
+processor time. With about 140 s for each halfband job, the processor times
+add up to about 1,220 s. On eight idle cores ``make formal`` therefore takes
+about three minutes, and on two cores about ten.
 
 equiv-chest-m11 and equiv-sync-m16 are in FORMAL_JOBS but not in the list of
 ``make formal`` (FORMAL_OUTSIDE_CI in the top Makefile). Each runs eqy with
@@ -491,9 +492,9 @@ What is not proved
   queue harness the data index, window offset, bin shift and phase of the
   victim's done events and the shift of its search results differ; in the
   measurement harness its continual-pilot values, window offsets and
-  reference sums differ. The concurrent form of the queue harness passes in
-  ``make test-formal-sva``; that of the measurement harness fails in
-  ``make test-formal-sva-meas`` (see Simulation counterparts).
+  reference sums differ. The concurrent forms of both pass in
+  ``make test-formal-sva``, the measurement one only under the unit's input
+  rules (see Simulation counterparts).
 * iw_chest_engine has no isolation harness. A job covers the 768 active
   subcarriers of a symbol, so a job of the victim followed by a job of
   another carrier lies far beyond any depth that runs here, and the pilot

@@ -4,27 +4,27 @@ module iw_chest_jobs_miter
 #(
     parameter int unsigned Victim = 0
 ) (
-    input logic                                   clk_i,
-    input logic                                   rst_ni,
-    input logic        [NumCarriers-1:0]          restart_i,
-    input epoch_t      [NumCarriers-1:0]          epoch_i,
-    input sym_evt_t                               start_i,
-    input sym_done_t                              done_i,
-    input rsearch_t                               rsearch_i,
-    input logic                                   job_pop_i,
-    input logic                                   ref_start_i,
-    input carrier_t                               ref_carrier_i,
-    input logic        [     FrameW-1:0]          ref_frame_i,
-    input carrier_t                               look_carrier_i,
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic        [NumCarriers-1:0]             restart_i,
+    input epoch_t      [NumCarriers-1:0]             epoch_i,
+    input sym_evt_t                                  start_i,
+    input sym_done_t                                 done_i,
+    input rsearch_t                                  rsearch_i,
+    input logic                                      job_pop_i,
+    input logic                                      ref_start_i,
+    input carrier_t                                  ref_carrier_i,
+    input logic        [     FrameW-1:0]             ref_frame_i,
+    input carrier_t                                  look_carrier_i,
     input logic        [            1:0][FrameW-1:0] look_frame_i,
     input logic        [            1:0][       3:0] look_meta_i,
     input logic        [            1:0][       2:0] look_group_i,
-    input logic        [      SlotW-1:0]          look_slot_i,
-    input logic        [   DataIdxW-1:0]          victim_data_index_i,
-    input logic signed [    WinOffW-1:0]          victim_win_offset_i,
-    input bin_shift_t                             victim_bin_shift_i,
-    input phase_t                                 victim_phase_i,
-    input bin_shift_t                             victim_shift_i
+    input logic        [      SlotW-1:0]             look_slot_i,
+    input logic        [   DataIdxW-1:0]             victim_data_index_i,
+    input logic signed [    WinOffW-1:0]             victim_win_offset_i,
+    input bin_shift_t                                victim_bin_shift_i,
+    input phase_t                                    victim_phase_i,
+    input bin_shift_t                                victim_shift_i
 );
 
   `include "iw_assert.svh"
@@ -128,13 +128,15 @@ module iw_chest_jobs_miter
 
   `IW_CHECK(jobs_valid_same_a, (job_valid_a == job_valid_b) && (queue_max_a == queue_max_b))
   `IW_CHECK(jobs_isolated_a, job_other |-> (job_a == job_b))
-  `IW_CHECK(jobs_lookup_isolated_a,
-             look_other |-> ((meta_a == meta_b) && (stamp_a == stamp_b) && (slot_valid_a == slot_valid_b)))
+  `IW_CHECK(
+      jobs_lookup_isolated_a,
+      look_other |-> ((meta_a == meta_b) && (stamp_a == stamp_b) && (slot_valid_a == slot_valid_b)))
 
   `IW_PROVE(jobs_valid_same_p, (job_valid_a == job_valid_b) && (queue_max_a == queue_max_b))
   `IW_PROVE(jobs_isolated_p, !job_other || (job_a == job_b))
-  `IW_PROVE(jobs_lookup_isolated_p,
-            !look_other || ((meta_a == meta_b) && (stamp_a == stamp_b) && (slot_valid_a == slot_valid_b)))
+  `IW_PROVE(
+      jobs_lookup_isolated_p,
+      !look_other || ((meta_a == meta_b) && (stamp_a == stamp_b) && (slot_valid_a == slot_valid_b)))
 
   // a job of another carrier reaches the head behind a job of the victim
   logic victim_seen_q;

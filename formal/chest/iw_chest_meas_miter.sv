@@ -4,20 +4,20 @@ module iw_chest_meas_miter
 #(
     parameter int unsigned Victim = 0
 ) (
-    input logic                                     clk_i,
-    input logic                                     rst_ni,
-    input logic          [NumCarriers-1:0]          restart_i,
-    input epoch_t        [NumCarriers-1:0]          epoch_i,
-    input sym_evt_t                                 start_i,
-    input sym_evt_t                                 done_i,
-    input cp_evt_t                                  cp_i,
-    input capture_t                                 capture_i,
-    input rsearch_t                                 rsearch_i,
-    input ref_sum_t                                 ref_sum_i,
-    input cplx_t                                    victim_cp_data_i,
-    input logic signed   [    WinOffW-1:0]          victim_win_offset_i,
-    input logic signed   [    CordicW-1:0]          victim_sum_re_i,
-    input logic signed   [    CordicW-1:0]          victim_sum_im_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic        [NumCarriers-1:0] restart_i,
+    input epoch_t      [NumCarriers-1:0] epoch_i,
+    input sym_evt_t                      start_i,
+    input sym_evt_t                      done_i,
+    input cp_evt_t                       cp_i,
+    input capture_t                      capture_i,
+    input rsearch_t                      rsearch_i,
+    input ref_sum_t                      ref_sum_i,
+    input cplx_t                         victim_cp_data_i,
+    input logic signed [    WinOffW-1:0] victim_win_offset_i,
+    input logic signed [    CordicW-1:0] victim_sum_re_i,
+    input logic signed [    CordicW-1:0] victim_sum_im_i
 );
 
   `include "iw_assert.svh"
@@ -123,14 +123,16 @@ module iw_chest_meas_miter
     end
   end
 
-  `IW_CHECK(meas_timing_same_a,
-             (done_a.valid == done_out_b.valid) && (meas_a.valid == meas_b.valid) && (rsearch_a == rsearch_b))
+  `IW_CHECK(
+      meas_timing_same_a,
+      (done_a.valid == done_out_b.valid) && (meas_a.valid == meas_b.valid) && (rsearch_a == rsearch_b))
   `IW_CHECK(meas_done_isolated_a, done_other |-> (done_a == done_out_b))
   `IW_CHECK(meas_isolated_a, meas_other |-> (meas_a == meas_b))
   `IW_CHECK(meas_noise_isolated_a, noise_same)
 
-  `IW_PROVE(meas_timing_same_p,
-            (done_a.valid == done_out_b.valid) && (meas_a.valid == meas_b.valid) && (rsearch_a == rsearch_b))
+  `IW_PROVE(
+      meas_timing_same_p,
+      (done_a.valid == done_out_b.valid) && (meas_a.valid == meas_b.valid) && (rsearch_a == rsearch_b))
   `IW_PROVE(meas_done_isolated_p, !done_other || (done_a == done_out_b))
   `IW_PROVE(meas_isolated_p, !meas_other || (meas_a == meas_b))
   `IW_PROVE(meas_noise_isolated_p, noise_same)

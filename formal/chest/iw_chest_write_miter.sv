@@ -121,7 +121,7 @@ module iw_chest_write_miter
   `IW_CHECK(done_isolated_a, done_other |-> (done_a == done_b))
   `IW_CHECK(cp_isolated_a, cp_other |-> ((cp_a == cp_b) && (capture_a == capture_b)))
   `IW_CHECK(word_isolated_a,
-             word_other |-> ((we_a == we_b) && (addr_a == addr_b) && (wdata_a == wdata_b)))
+            word_other |-> ((we_a == we_b) && (addr_a == addr_b) && (wdata_a == wdata_b)))
   `IW_CHECK(
       pilot_isolated_a,
       pilot_other |-> ((pilot_a == pilot_b) && (pilot_addr_a == pilot_addr_b) && (pilot_data_a == pilot_data_b)))

@@ -14,7 +14,8 @@ $(DDC_FORMAL_JOBS): formal-ddc-hb2-%:
 	  echo "RESULT formal-ddc-hb2-$* PASS"; else echo "RESULT formal-ddc-hb2-$* FAIL"; exit 1; fi
 
 # the whole unit, two copies differing in every input of carrier v<n>, bmc depth 48, with
-# outputs released after 37 clocks of running instead of the settling time
+# outputs released after 37 clocks of running instead of the settling time; run on their own,
+# because reading the two copies alone takes most of the time limit
 DDC_WHOLE_JOBS := formal-ddc-whole-v0 formal-ddc-whole-v1 formal-ddc-whole-v2 formal-ddc-whole-v3 \
   formal-ddc-whole-cover
 DDC_FORMAL_PKG := $(IW_ROOT)/build/formal/small_ddc/iw_ddc_pkg.sv

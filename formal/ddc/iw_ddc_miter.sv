@@ -3,16 +3,16 @@ module iw_ddc_miter
 #(
     parameter int unsigned Victim = 0
 ) (
-    input logic                                   clk_i,
-    input logic                                   rst_ni,
-    input logic     [NumCarriers-1:0]             valid_i,
-    input logic     [NumCarriers-1:0][   FeW-1:0] data_i,
-    input fe_plan_t [NumCarriers-1:0]             plan_i,
-    input logic     [NumCarriers-1:0]             restart_i,
-    input logic                                   victim_valid_i,
-    input logic                      [   FeW-1:0] victim_data_i,
-    input fe_plan_t                               victim_plan_i,
-    input logic                                   victim_restart_i
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic     [NumCarriers-1:0]          valid_i,
+    input logic     [NumCarriers-1:0][FeW-1:0] data_i,
+    input fe_plan_t [NumCarriers-1:0]          plan_i,
+    input logic     [NumCarriers-1:0]          restart_i,
+    input logic                                victim_valid_i,
+    input logic     [        FeW-1:0]          victim_data_i,
+    input fe_plan_t                            victim_plan_i,
+    input logic                                victim_restart_i
 );
 
   `include "iw_assert.svh"

@@ -150,7 +150,7 @@ module iw_eq_buffer_prove
     `IW_CHECK(last_on_symbol_end_a, tvalid |-> (tlast == (beat_q == 10'(NumActive - 1))))
     `IW_CHECK(v_in_order_a, tvalid |-> (tuser.v == expected_v))
     `IW_CHECK(symbol_order_a,
-               tvalid |-> ((tuser.carrier == head.carrier) && (tuser.frame == head.frame)
+              tvalid |-> ((tuser.carrier == head.carrier) && (tuser.frame == head.frame)
                                          && (tuser.data_index == head.data_index) && (tuser.gap == head.gap)))
 
     `IW_PROVE(beat_admitted_p, !tvalid || (shadow_count_q != '0))

@@ -33,13 +33,3 @@ test-formal-sva: $(FORMAL_SVA_SIM)
 	cd $(FORMAL_SVA_BUILD) && $(FORMAL_SVA_SIM) +verilator+seed+$(SEED) > run.log 2>&1; rc=$$?; \
 	  grep -E '^(RESULT|MEASURED)|%Error|Assertion' run.log | head -20; \
 	  test $$rc -eq 0 && grep -q '^RESULT test-formal-sva PASS' run.log && ! grep -q -E '%Error|Assertion failed' run.log
-
-UNIT_TESTS += test-formal-sva-meas
-
-.PHONY: test-formal-sva-meas
-
-test-formal-sva-meas: $(FORMAL_SVA_SIM)
-	cd $(FORMAL_SVA_BUILD) && $(FORMAL_SVA_SIM) +meas +verilator+seed+$(SEED) > run_meas.log 2>&1; \
-	  rc=$$?; grep -E '^(RESULT|MEASURED)|%Error|Assertion' run_meas.log | head -20; \
-	  test $$rc -eq 0 && grep -q '^RESULT test-formal-sva PASS' run_meas.log \
-	  && ! grep -q -E '%Error|Assertion failed' run_meas.log

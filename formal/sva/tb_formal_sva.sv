@@ -11,9 +11,6 @@ module tb_formal_sva;
   logic rst_ni = 1'b0;
   logic high = 1'b1;
 
-  // the measurement miter fails under these events and runs on its own, with +meas
-  bit meas_on;
-
   always #5 clk_i = !clk_i;
 
   function automatic pool_t fresh();
@@ -30,11 +27,11 @@ module tb_formal_sva;
   endfunction
 
   // ddc second halfband
-  logic      [NumCarriers-1:0] hb2_restart;
-  logic                        hb2_victim_restart;
-  logic      [NumCarriers-1:0] hb2_valid;
+  logic                  [NumCarriers-1:0] hb2_restart;
+  logic                                    hb2_victim_restart;
+  logic                  [NumCarriers-1:0] hb2_valid;
   iw_ddc_pkg::hb1_cplx_t [NumCarriers-1:0] hb2_data;
-  iw_ddc_pkg::hb1_cplx_t hb2_victim_data;
+  iw_ddc_pkg::hb1_cplx_t                   hb2_victim_data;
 
   iw_ddc_hb2_miter #(
       .Victim(1)
@@ -54,7 +51,7 @@ module tb_formal_sva;
   fe_plan_t [NumCarriers-1:0]          ddc_plan;
   logic     [NumCarriers-1:0]          ddc_restart;
   logic                                ddc_victim_valid;
-  logic     [FeW-1:0]                  ddc_victim_data;
+  logic     [        FeW-1:0]          ddc_victim_data;
   fe_plan_t                            ddc_victim_plan;
   logic                                ddc_victim_restart;
 
@@ -74,16 +71,16 @@ module tb_formal_sva;
   );
 
   // sync correlator, reset held high as in its proof
-  logic                         corr_valid;
-  cplx_t                        corr_data;
+  logic                           corr_valid;
+  cplx_t                          corr_data;
   logic   [NumCarriers-1:0]       corr_restart;
   epoch_t [NumCarriers-1:0]       corr_epoch;
   logic   [NumCarriers-1:0][15:0] corr_threshold;
-  logic                         corr_victim_valid;
-  cplx_t                        corr_victim_data;
-  logic                         corr_victim_restart;
-  epoch_t                       corr_victim_epoch;
-  logic   [15:0]                corr_victim_threshold;
+  logic                           corr_victim_valid;
+  cplx_t                          corr_victim_data;
+  logic                           corr_victim_restart;
+  epoch_t                         corr_victim_epoch;
+  logic   [           15:0]       corr_victim_threshold;
 
   iw_sync_corr_miter #(
       .Victim(3)
@@ -103,13 +100,13 @@ module tb_formal_sva;
   );
 
   // chest write side
-  bin_t                             write_bin;
-  epoch_t      [NumCarriers-1:0]    write_epoch;
-  cplx_t                            write_victim_data;
-  logic        [     FrameW-1:0]    write_victim_frame;
-  logic        [   DataIdxW-1:0]    write_victim_data_index;
-  logic signed [    WinOffW-1:0]    write_victim_win_offset;
-  bin_shift_t                       write_victim_bin_shift;
+  bin_t                          write_bin;
+  epoch_t      [NumCarriers-1:0] write_epoch;
+  cplx_t                         write_victim_data;
+  logic        [     FrameW-1:0] write_victim_frame;
+  logic        [   DataIdxW-1:0] write_victim_data_index;
+  logic signed [    WinOffW-1:0] write_victim_win_offset;
+  bin_shift_t                    write_victim_bin_shift;
 
   iw_chest_write_miter #(
       .Victim(0)
@@ -182,9 +179,9 @@ module tb_formal_sva;
   rsearch_t                      meas_rsearch;
   ref_sum_t                      meas_ref_sum;
   cplx_t                         meas_victim_cp_data;
-  logic signed [  WinOffW-1:0]   meas_victim_win_offset;
-  logic signed [  CordicW-1:0]   meas_victim_sum_re;
-  logic signed [  CordicW-1:0]   meas_victim_sum_im;
+  logic signed [    WinOffW-1:0] meas_victim_win_offset;
+  logic signed [    CordicW-1:0] meas_victim_sum_re;
+  logic signed [    CordicW-1:0] meas_victim_sum_im;
 
   iw_chest_meas_miter #(
       .Victim(2)
@@ -229,14 +226,14 @@ module tb_formal_sva;
   );
 
   // eq output buffer at full size
-  logic                  eq_reserve;
-  carrier_t              eq_carrier;
-  logic     [FrameW-1:0] eq_frame;
-  logic     [DataIdxW-1:0] eq_data_index;
-  logic                  eq_gap;
-  logic                  eq_valid;
-  axis_data_t            eq_data;
-  logic                  eq_ready;
+  logic                      eq_reserve;
+  carrier_t                  eq_carrier;
+  logic       [  FrameW-1:0] eq_frame;
+  logic       [DataIdxW-1:0] eq_data_index;
+  logic                      eq_gap;
+  logic                      eq_valid;
+  axis_data_t                eq_data;
+  logic                      eq_ready;
 
   iw_eq_buffer_prove #(
       .Depth(2048)
@@ -317,7 +314,7 @@ module tb_formal_sva;
     write_bin.valid = 1'b0;
     if (rare(11) || (bin_v_q > $signed(VExtW'(NumActive + GuardBins)))) begin
       bin_tag_q = tag_t'(pool[400+:$bits(tag_t)]);
-      bin_v_q = -VExtW'(signed'(GuardBins));
+      bin_v_q   = -VExtW'(signed'(GuardBins));
     end
     if (!rare(2)) begin
       write_bin.valid = 1'b1;
@@ -384,14 +381,12 @@ module tb_formal_sva;
     meas_victim_win_offset = pool[540+:WinOffW];
     meas_victim_sum_re = pool[560+:CordicW];
     meas_victim_sum_im = pool[600+:CordicW];
-    if (!meas_on) begin
-      meas_start.valid = 1'b0;
-      meas_done.valid = 1'b0;
-      meas_cp.valid = 1'b0;
-      meas_capture.valid = 1'b0;
-      meas_rsearch.valid = 1'b0;
-      meas_ref_sum.valid = 1'b0;
-    end
+    // the unit's input rules, read from copy a: one reference sum, done event and search result
+    // pending at a time, and no capture during a copy
+    if (u_meas.u_a.ref_pending_q.valid) meas_ref_sum.valid = 1'b0;
+    if (u_meas.u_a.done_pending_q) meas_done.valid = 1'b0;
+    if (u_meas.u_a.rsearch_q.valid) meas_rsearch.valid = 1'b0;
+    if (u_meas.u_a.copy_active_q) meas_capture.valid = 1'b0;
 
     pool = fresh();
     csr_offset = {2'b00, pool[0+:4], 2'b00};
@@ -401,8 +396,8 @@ module tb_formal_sva;
     csr_plan = plan_q[0];
     csr_status = sync_status_t'(pool[96+:$bits(sync_status_t)]);
     csr_noise = pool[200+:NoiseW];
-    csr_events = carrier_evt_t'(pool[240+:$bits(carrier_evt_t)] & pool[260+:$bits(carrier_evt_t)]
-                                & pool[280+:$bits(carrier_evt_t)]);
+    csr_events = carrier_evt_t'(pool[240+:$bits(carrier_evt_t)] & pool[260+:$bits(carrier_evt_t)] &
+                                pool[280+:$bits(carrier_evt_t)]);
     csr_events.restart_req = rare(14);
 
     pool = fresh();
@@ -438,7 +433,6 @@ module tb_formal_sva;
   end
 
   initial begin
-    meas_on = $test$plusargs("meas");
     for (int c = 0; c < NumCarriers; c++) begin
       plan_q[c] = '0;
       plan_q[c].ok = 1'b1;
