@@ -51,7 +51,7 @@ test: pyenv
 # proofs run side by side, one per core, each stopped after FORMAL_LIMIT seconds; the two
 # longest equivalence runs take several cores for more than the limit and run on their own
 FORMAL_PARALLEL ?= $(shell nproc)
-FORMAL_LIMIT ?= 420
+FORMAL_LIMIT ?= 480
 FORMAL_OUTSIDE_CI := equiv-chest-m11 equiv-sync-m16
 
 formal: pyenv

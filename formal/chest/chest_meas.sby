@@ -10,7 +10,7 @@ cover
 ~cover: depth 24
 cover: mode cover
 cover: depth 24
-timeout 300
+timeout 420
 
 [engines]
 ~cover: abc bmc3

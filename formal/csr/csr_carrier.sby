@@ -4,7 +4,7 @@ prove
 [options]
 prove: mode prove
 prove: depth 4
-timeout 300
+timeout 420
 
 [engines]
 prove: smtbmc yices

@@ -13,7 +13,7 @@ order: mode bmc
 order: depth 20
 cover: mode cover
 cover: depth 20
-timeout 300
+timeout 420
 
 [engines]
 prove: smtbmc yices

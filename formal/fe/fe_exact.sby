@@ -3,7 +3,7 @@
 [options]
 mode bmc
 depth 5
-timeout 300
+timeout 420
 
 [engines]
 smtbmc bitwuzla

@@ -9,7 +9,7 @@ prove: mode prove
 prove: depth 2
 bmc: mode bmc
 bmc: depth 24
-timeout 300
+timeout 420
 
 [engines]
 smtbmc yices

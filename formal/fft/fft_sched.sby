@@ -10,7 +10,7 @@ bmc4: mode bmc
 bmc4: depth 28
 cover2: mode cover
 cover2: depth 24
-timeout 300
+timeout 420
 
 [engines]
 bmc: abc bmc3

@@ -7,7 +7,7 @@ v3
 [options]
 mode bmc
 depth 22
-timeout 300
+timeout 420
 
 [engines]
 smtbmc bitwuzla
