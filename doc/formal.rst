@@ -14,8 +14,10 @@ Running the proofs
 
 ``make formal`` runs every job of the list FORMAL_JOBS through the test
 runner, as many at once as the machine has cores (FORMAL_PARALLEL, from
-nproc). Each SymbiYosys task stops after 300 s, and the runner stops a job
-after FORMAL_LIMIT, 420 s, which leaves room for reading the RTL. A job
+nproc). Each SymbiYosys task stops after 420 s, reading of the RTL included,
+and the runner stops a job after FORMAL_LIMIT, 480 s. On an idle host the
+longest job takes about a third of its limit; the margin is for a host that
+is shared with other builds. A job
 passes only when SymbiYosys reports PASS. A failed property, an undecided
 induction, an error and a time-out all fail the job. The runner starts the
 jobs that took longest in the previous run first and prints the processor
@@ -371,12 +373,11 @@ inside the units, have no separate simulation form.
 Results
 -------
 
-One run of ``make formal`` with eight jobs at once took 464 s of wall time.
-The host was shared with other builds at a load average of 50 to 64 on its
-eight cores, so every job had a fraction of a core, and the wall times below
-are pessimistic. The processor time is that of the job's tools, so it is close
-to the wall time of the job on an idle core. The processor time of a job
-stopped at its limit counts only the tools that had ended.
+One run of ``make formal`` with eight jobs at once passed all 24 jobs in
+352 s of wall time. The host was shared with other builds at a load average
+of about 45 on its eight cores, so every job had a fraction of a core and
+the wall times below are pessimistic. The processor time is that of the
+job's tools, which is close to the wall time of the job on an idle core.
 
 .. list-table::
    :header-rows: 1
@@ -386,77 +387,80 @@ stopped at its limit counts only the tools that had ended.
      - Wall time (s)
      - Processor time (s)
    * - formal-ddc-hb2-v0 .. v3
-     - stopped at the 300 s limit, v0 at step 83 of 96
-     - 302 to 303
-     - more than 92 to 107
+     - pass
+     - 319 to 339
+     - 157 to 167
    * - formal-sync-corr-v0 .. v3
      - pass
-     - 65 to 95
+     - 61 to 97
      - 33 to 47
    * - formal-chest-write-v0 .. v3
      - pass
-     - 141 to 149
-     - 68 to 72
+     - 163 to 185
+     - 81 to 91
    * - formal-fft-sched-bmc2
      - pass
-     - 142
-     - 65
+     - 121
+     - 62
    * - formal-fft-sched-bmc4
      - pass
      - 28
-     - 13
+     - 14
    * - formal-fft-sched-cover2
      - reached
-     - 15
+     - 12
      - 6
    * - formal-fe-unfold
      - pass (induction)
-     - 30
+     - 21
      - 14
    * - formal-fe-exact
      - pass
-     - 34
-     - 16
+     - 32
+     - 15
    * - formal-fe-decay
      - pass
-     - 21
-     - 6
+     - 15
+     - 7
    * - formal-csr-carrier
      - pass (induction)
-     - 3
-     - 1
+     - 4
+     - 2
    * - formal-eq-buffer-prove
      - pass (induction)
-     - 3
+     - 2
      - 1
    * - formal-eq-buffer-prove_full
      - pass (induction)
      - 10
-     - 4
+     - 5
    * - formal-eq-buffer-order
      - pass
-     - 80
+     - 72
      - 38
    * - formal-eq-buffer-cover
      - reached
-     - 6
+     - 5
      - 2
    * - equiv-fe-m27
      - pass
-     - 102
-     - 50
+     - 121
+     - 58
 
-The four halfband jobs reached the limit only because of the load. Run alone
-afterwards, formal-ddc-hb2-v0 passed in 261 s of wall time and 137 s of
-processor time. With about 140 s for each halfband job, the processor times
-add up to about 1,220 s. On eight idle cores ``make formal`` therefore takes
-about three minutes, and on two cores about ten.
+The processor times add up to about 1,390 s, and the longest job took
+167 s. On eight idle cores ``make formal`` therefore takes about three
+minutes, and on two cores about twelve at these figures. Processor time
+measured under load runs high; the halfband jobs took 82 to 94 s of wall
+time on an idle host before, against 157 to 167 s of processor time here.
+An earlier run with limits of 300 s and 420 s stopped the four halfband jobs
+at step 82 to 87 of 96 under a load average of 50 to 64, which is why the
+limits are 420 s and 480 s.
 
 equiv-chest-m11 and equiv-sync-m16 are in FORMAL_JOBS but not in the list of
 ``make formal`` (FORMAL_OUTSIDE_CI in the top Makefile). Each runs eqy with
-four solvers at once. In the same run they were stopped at 420 s with 264 of
-611 and 390 of 1,472 partitions done, so they need several cores for well
-over the limit. They run on their own with ``make equiv-chest-m11`` and
+four solvers at once. In a run of all jobs at a load average of 50 to 64 they
+were stopped at 420 s with 264 of 611 and 390 of 1,472 partitions done, so
+they need several cores for well over the limit. They run on their own with ``make equiv-chest-m11`` and
 ``make equiv-sync-m16``, under the limits of their own rules (1,500 s and
 2,400 s).
 
