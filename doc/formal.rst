@@ -16,10 +16,10 @@ Running the proofs
 runner, as many at once as the machine has cores (FORMAL_PARALLEL, from
 nproc). Each SymbiYosys task stops after 420 s, reading of the RTL included,
 and the runner stops a job after FORMAL_LIMIT, 480 s. On an idle host the
-longest job takes about a third of its limit; the margin is for a host that
-is shared with other builds. A job
-passes only when SymbiYosys reports PASS. A failed property, an undecided
-induction, an error and a time-out all fail the job. The runner starts the
+longest job takes about a third of its limit. The margin is for a host that
+is shared with other builds. A job passes only when SymbiYosys reports PASS.
+A failed property, an undecided induction, an error and a time-out all fail
+the job. The runner starts the
 jobs that took longest in the previous run first and prints the processor
 time of each job. ``make ci`` includes ``make formal``. The build folder of
 the jobs is build/formal/.
@@ -107,8 +107,9 @@ only by a restart, with epochs that change only with a restart. Two symbols
 of one carrier start at least 4.5 FftLen clocks apart, the length of a symbol
 with its prefix of an eighth, which is the load of 8/9 of the
 specification. Restarts are free, and the tag fields that only ride along
-(frame, data index, window offset, bin shift) are driven at zero. A checker (iw_fft_sched_check, ports
-only) keeps a shadow of every completed symbol until its transform starts.
+(frame, data index, window offset, bin shift) are driven at zero. A checker
+(iw_fft_sched_check, ports only) keeps a shadow of every completed symbol
+until its transform starts.
 
 .. list-table::
    :header-rows: 1
@@ -145,8 +146,7 @@ flushes it.
        every carrier)
    * - formal-fft-sched-bmc4
      - transform length 4, four carriers, symbols 18 clocks apart
-     - abc bmc3, bmc 28 (the first symbol of every carrier and its
-       transform)
+     - abc bmc3, bmc 28 (one and a half symbol periods)
    * - formal-fft-sched-cover2
      - length 2
      - smtbmc yices, cover 24: every carrier's transform starts
@@ -182,8 +182,8 @@ length by the coefficient's fraction bits every sample, so it stays exact
 for a few samples only. formal-fe-decay observes the outputs only. Once the
 zero input has passed the pipeline of a section, a zero output leaves all of
 its registers zero, so the output bound is also the bound for the state. The
-bmc task of fe_unfold.sby (formal-fe-unfold-bmc, 24 clocks) runs on its own;
-the unbounded formal-fe-unfold covers it.
+bmc task of fe_unfold.sby (formal-fe-unfold-bmc, 24 clocks) runs on its own,
+because the unbounded formal-fe-unfold covers it.
 
 Restart, epoch and in-flight count
 ----------------------------------
@@ -225,7 +225,7 @@ Output admission and reservation
 
 The eq harness drives iw_eq_buffer as iw_eq does. A symbol is reserved only
 while space_o is high, and an RE is written only while the harness owes REs
-to admitted symbols; the harness masks reserve_i and valid_i to that effect.
+to admitted symbols. The harness masks reserve_i and valid_i to that effect.
 The RAM data are free. The properties read reserved_q, words_q, half_q,
 desc_count_q, desc_rd_q, desc_wr_q, desc_pop, rd_idx_q, out_count_q and
 flight_q of the unit by name.
@@ -324,10 +324,10 @@ The measurement harness gets its events under the input rules that
 iw_chest_meas asserts: one reference sum, one done event and one search
 result pending at a time, and no R capture during a copy to the previous
 pilots. The testbench reads the pending flags from copy a. Without these
-rules, meas_isolated_a failed at 371,105 ns with seed 1, a few clocks after a
-reference sum of another carrier arrived while the victim's was pending,
-which the unit does not allow. The proof harness does not state these rules
-yet, because they are stated on registers of the unit.
+rules, meas_isolated_a failed after about 37,000 clocks with seed 1, soon
+after a reference sum of another carrier arrived while the victim's was
+pending, which the unit does not allow. The proof harness does not state
+these rules yet, because they are stated on registers of the unit.
 
 .. list-table::
    :header-rows: 1
@@ -351,15 +351,15 @@ yet, because they are stated on registers of the unit.
      - ``make test-formal-sva``
    * - restart_spacing_a, restart_served_a, epoch_steps_a, cfg_held_a,
        flight_count_a, gap_set_a (iw_csr_carrier_prove)
-     - ``make test-formal-sva``; restart_spacing_a, restart_bumps_epoch_a,
-       epoch_only_on_restart_a and cfg_only_on_restart_a also in the unit
-       RTL, run by ``make test-csr``
+     - ``make test-formal-sva``, and restart_spacing_a,
+       restart_bumps_epoch_a, epoch_only_on_restart_a and
+       cfg_only_on_restart_a of the unit RTL in ``make test-csr``
    * - reserve_conserved_a, reserve_per_symbol_a, desc_no_overflow_a,
        beat_admitted_a, last_on_symbol_end_a, v_in_order_a, symbol_order_a
        (iw_eq_buffer_prove)
-     - ``make test-formal-sva``; reserved_in_range_a, out_no_overflow_a,
-       desc_no_overflow_a, reserved_per_symbol_a and desc_three_a also in
-       the unit RTL, run by the eq unit tests
+     - ``make test-formal-sva``, and reserved_in_range_a,
+       out_no_overflow_a, desc_no_overflow_a, reserved_per_symbol_a and
+       desc_three_a of the unit RTL in ``make test-eq``
    * - read_once_a, read_in_order_a, complete_free_a, wait_bound_a,
        no_drop_a (iw_fft_sched_check)
      - ``make test-fft-sched-props`` (length 16, 400,000 clocks)
@@ -450,7 +450,7 @@ job's tools, which is close to the wall time of the job on an idle core.
 The processor times add up to about 1,390 s, and the longest job took
 167 s. On eight idle cores ``make formal`` therefore takes about three
 minutes, and on two cores about twelve at these figures. Processor time
-measured under load runs high; the halfband jobs took 82 to 94 s of wall
+measured under load runs high. The halfband jobs took 82 to 94 s of wall
 time on an idle host before, against 157 to 167 s of processor time here.
 An earlier run with limits of 300 s and 420 s stopped the four halfband jobs
 at step 82 to 87 of 96 under a load average of 50 to 64, which is why the
@@ -471,13 +471,14 @@ What is not proved
   proved to a bound only. The chest write depth does not reach the end of a
   symbol (777 bins), so the done event and the slot wrap after five symbols
   are not covered.
-* Isolation of the whole iw_ddc is not proved. Reading and preparing the two
-  copies took about 290 s of processor time, and abc bmc3 then stalled at
-  clock 39, two clocks after the reduced settling time, when 25 minutes of
-  wall time ran out. Only the shared halfband is proved; the mixer and the
-  first halfband are separate instances per carrier. The run of
-  ``make test-formal-sva`` checks the same miter at the full settling time in
-  simulation.
+* Isolation of the whole iw_ddc is not proved. With the 420 s limit,
+  formal-ddc-whole-v1 spent the whole time reading and preparing the two
+  copies (178 s of processor time on the shared host) and never started its
+  engine. In an earlier run with 1,500 s allowed, abc bmc3 stalled at clock
+  39, two clocks after the reduced settling time. Only the shared halfband is
+  proved. The mixer and the first halfband are separate instances per
+  carrier. ``make test-formal-sva`` checks the same miter at the full
+  settling time in simulation.
 * The correlator was tried unbounded with its helper properties at 4-point
   and 2-point symbols (yices, 3-induction) and without them (abc pdr). The
   induction step failed or ran out of time, and BMC past about 22 clocks
@@ -490,15 +491,21 @@ What is not proved
 * iw_chest_jobs and iw_chest_meas have isolation harnesses
   (formal-chest-jobs-v<n>, formal-chest-meas-v<n>) that read a copy of iw_pkg
   with 2-bit frames and epochs, 4-bit window offsets and phases and 3-bit bin
-  shifts. They run on their own and are not in FORMAL_JOBS. The job queue
-  proof did not get past its third clock in five minutes with abc bmc3 or
-  yices, and the measurement proof did not finish either. In copy b of the
+  shifts. They run on their own and are not in FORMAL_JOBS. In copy b of the
   queue harness the data index, window offset, bin shift and phase of the
-  victim's done events and the shift of its search results differ; in the
+  victim's done events and the shift of its search results differ. In the
   measurement harness its continual-pilot values, window offsets and
-  reference sums differ. The concurrent forms of both pass in
-  ``make test-formal-sva``, the measurement one only under the unit's input
-  rules (see Simulation counterparts).
+  reference sums differ.
+* formal-chest-jobs-v1 reached clock 4 of 24 in the 420 s limit with abc
+  bmc3 and stopped there. Earlier runs with abc and with yices stalled at
+  clock 3.
+* formal-chest-meas-v1 fails at clock 11. A done event of another carrier
+  arrives while the victim's symbol is current, and the pilot energy of the
+  victim's symbol enters that carrier's noise estimate. The write side sends a
+  symbol's done event after that symbol's start event and with its tag, so
+  the harness must tie done events to the current symbol, and state the
+  input rules that the simulation obeys, before the proof means anything.
+  The proof stays open.
 * iw_chest_engine has no isolation harness. A job covers the 768 active
   subcarriers of a symbol, so a job of the victim followed by a job of
   another carrier lies far beyond any depth that runs here, and the pilot
