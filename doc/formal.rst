@@ -460,9 +460,9 @@ equiv-chest-m11 and equiv-sync-m16 are in FORMAL_JOBS but not in the list of
 ``make formal`` (FORMAL_OUTSIDE_CI in the top Makefile). Each runs eqy with
 four solvers at once. In a run of all jobs at a load average of 50 to 64 they
 were stopped at 420 s with 264 of 611 and 390 of 1,472 partitions done, so
-they need several cores for well over the limit. They run on their own with ``make equiv-chest-m11`` and
-``make equiv-sync-m16``, under the limits of their own rules (1,500 s and
-2,400 s).
+they need several cores for well over the limit. They run on their own with
+``make equiv-chest-m11`` and ``make equiv-sync-m16``, under the limits of
+their own rules (1,500 s and 2,400 s).
 
 What is not proved
 ------------------
@@ -511,7 +511,7 @@ What is not proved
   another carrier lies far beyond any depth that runs here, and the pilot
   tables of iw_chest_tables_pkg are written for 768 subcarriers, so a copy of
   the package with fewer cannot simply be made. Since the queue harness,
-  which is smaller, did not get past its third clock, no engine harness was
+  which is smaller, did not get past clock 4, no engine harness was
   written.
 * The framer, derotator, integer offset search and loops of iw_sync have no
   proof.

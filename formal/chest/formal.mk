@@ -2,8 +2,9 @@ CHEST_FORMAL_JOBS := formal-chest-write-v0 formal-chest-write-v1 formal-chest-wr
   formal-chest-write-v3
 FORMAL_JOBS += $(CHEST_FORMAL_JOBS)
 
-# isolation of the job queue and of the measurement, run on their own; they do not finish in
-# the time limit and stay out of the list above
+# isolation of the job queue and of the measurement, run on their own: the queue proof does
+# not finish in the time limit, and the measurement proof fails on an event order that its
+# harness does not yet exclude
 CHEST_FORMAL_OPEN := formal-chest-jobs-v0 formal-chest-jobs-v1 formal-chest-jobs-v2 \
   formal-chest-jobs-v3 formal-chest-jobs-cover formal-chest-meas-v0 formal-chest-meas-v1 \
   formal-chest-meas-v2 formal-chest-meas-v3 formal-chest-meas-cover
