@@ -1,4 +1,4 @@
-# concurrent forms of the harness properties under random inputs, full sizes, unit assertions off
+# harness properties in simulation
 UNIT_TESTS += test-formal-sva
 
 FORMAL_SVA_BUILD := $(BUILD)/formal/sva
