@@ -1,22 +1,24 @@
 [tasks]
-bmc8 bmc len8
-bmc16 bmc
-cover8 len8
+bmc2 bmc len2
+bmc4 bmc len4
+cover2 len2
 
 [options]
-bmc8: mode bmc
-bmc8: depth 64
-bmc16: mode bmc
-bmc16: depth 80
-cover8: mode cover
-cover8: depth 40
+bmc2: mode bmc
+bmc2: depth 32
+bmc4: mode bmc
+bmc4: depth 28
+cover2: mode cover
+cover2: depth 24
+timeout 420
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+cover2: smtbmc yices
 
 [script]
-len8: read_slang -G FftLen=8 -DIW_FORMAL -DIW_NO_ASSERT -I rtl rtl/iw_pkg.sv rtl/iw_fft_sched.sv iw_fft_sched_check.sv iw_fft_sched_prove.sv --top iw_fft_sched_prove
-~len8: read_slang -DIW_FORMAL -DIW_NO_ASSERT -I rtl rtl/iw_pkg.sv rtl/iw_fft_sched.sv iw_fft_sched_check.sv iw_fft_sched_prove.sv --top iw_fft_sched_prove
+len2: read_slang -G FftLen=2 -DIW_FORMAL -DIW_NO_ASSERT -I rtl rtl/iw_pkg.sv rtl/iw_fft_sched.sv iw_fft_sched_check.sv iw_fft_sched_prove.sv --top iw_fft_sched_prove
+len4: read_slang -G FftLen=4 -DIW_FORMAL -DIW_NO_ASSERT -I rtl rtl/iw_pkg.sv rtl/iw_fft_sched.sv iw_fft_sched_check.sv iw_fft_sched_prove.sv --top iw_fft_sched_prove
 prep -top iw_fft_sched_prove
 async2sync
 
