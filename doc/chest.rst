@@ -184,10 +184,21 @@ S = U + L:
        two windows (integer parts, floor)
    * - cumulative phase
      - Phi_n = Phi_(n-1) + dPhi, with Phi of R equal to 0
+   * - tracked offset
+     - T_n = T_(n-1) + (W_n - W_(n-1)) + d, with T of R equal to W of R
 
 The cumulative phase keeps the bin-shift rotation 64 q D because the
 interpolation must undo the real phase difference between two symbols. It is
-stored with the symbol's window offset for the job engine.
+stored with the symbol's tracked offset for the job engine.
+
+The tracked offset follows the signal where the window offset follows the
+timing loop. The loop integrates the drift slowly, so between two of its
+corrections the window offset misses part of a sampling clock offset (at
+50 ppm up to 0.06 samples per symbol), and pilots turned by window offsets
+alone would carry that error into the interpolation. The tracked offset adds
+each measured delay change d, so it holds the delay between two symbols of a
+frame to the accuracy of the continual-pilot measurement from the first data
+symbol on. It is a 16-bit sum in the units of W and wraps like W.
 
 R's continual-pilot bins are captured while R streams at all five candidate
 shifts, Y_R(v_i + s) for s in -4, -2, 0, 2, 4 (80 values). On a passed
@@ -203,7 +214,8 @@ meas_o pulses once for every data symbol that has a valid previous symbol,
 with from_ref low, phase_inc the loop increment and delay the delay change
 d. Its carrier and epoch are those of the symbol. D0 after a failed check,
 and a data symbol whose previous data symbol is missing, send nothing and
-take the cumulative phase of their previous symbol (or 0 at D0).
+take the cumulative phase of their previous symbol (or 0 at D0). Their
+tracked offset is T_(n-1) + (W_n - W_(n-1)), or W_n at D0.
 
 After every passed R, once the reference job has read R, meas_o pulses with
 from_ref high, phase_inc zero and delay the absolute window delay of R
@@ -289,11 +301,11 @@ Each pilot from symbol n' is turned to symbol n by
 
 .. math::
 
-   \theta = (\Phi_n - \Phi_{n'}) + \operatorname{round}(k_g (W_n - W_{n'}) / 4)
+   \theta = (\Phi_n - \Phi_{n'}) + \operatorname{round}(k_g (T_n - T_{n'}) / 4)
 
-in 2^-16 turn with W in 8-fraction-bit samples and k_g = 3 g - 383, which
-undoes the common phase, the slips and the fractional drift between the two
-symbols. The grid value is G(g) = (1 - w) P_e e^(j 2 pi theta_e) +
+in 2^-16 turn with T in 8-fraction-bit samples and k_g = 3 g - 383, which
+undoes the common phase, the slips and the measured drift between the two
+symbols. The reference entry uses T of R. The grid value is G(g) = (1 - w) P_e e^(j 2 pi theta_e) +
 w P_l e^(j 2 pi theta_l).
 
 Frequency interpolation

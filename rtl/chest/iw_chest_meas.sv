@@ -36,6 +36,7 @@ module iw_chest_meas
     logic [FrameW-1:0] frame;
     logic [DataIdxW-1:0] data_index;
     logic signed [WinOffW-1:0] win_offset;
+    logic signed [WinOffW-1:0] track;
     phase_t phase;
     logic [EnergyW-1:0] energy;
   } prev_t;
@@ -515,12 +516,15 @@ module iw_chest_meas
   logic [NoiseW+1:0] pair_noise_q;
   phase_t phase_now;
   phase_t slope;
+  logic signed [WinOffW-1:0] delay_now;
+  logic signed [WinOffW-1:0] track_now;
 
   assign done_prev = prev_q[done_info_q.carrier];
   assign measured = pair_q && (done_info_q.kind == SymD);
   assign distance = 12'sd1152 + 12'(done_info_q.win_offset >>> WinOffFracW) -
                     12'(done_prev.win_offset >>> WinOffFracW);
   assign slope = angle_upper_q - angle_lower_q;
+  assign delay_now = WinOffW'((slope_product_q + 29'sd32768) >>> 16);
 
   always_ff @(posedge clk_i) begin
     if (state_q == StFinish) begin
@@ -536,14 +540,18 @@ module iw_chest_meas
   assign pair_noise = (EnergyW + 3)'(energy_q) + (EnergyW + 3)'(done_prev.energy) -
                       (EnergyW + 3)'(two_magnitude_q >> 8);
 
+  // the tracked offset adds the measured delay change, so the pilots follow the signal's drift
   always_comb begin
     if (measured) begin
       phase_now = done_prev.phase + angle_sum_q;
+      track_now = done_prev.track + done_info_q.win_offset - done_prev.win_offset + delay_now;
     end else if (done_info_q.kind == SymD && done_info_q.data_index != '0 && done_prev.valid &&
                  done_prev.frame == done_info_q.frame) begin
       phase_now = done_prev.phase;
+      track_now = done_prev.track + done_info_q.win_offset - done_prev.win_offset;
     end else begin
       phase_now = '0;
+      track_now = done_info_q.win_offset;
     end
   end
 
@@ -581,6 +589,7 @@ module iw_chest_meas
         prev_q[done_info_q.carrier].frame <= done_info_q.frame;
         prev_q[done_info_q.carrier].data_index <= done_info_q.data_index;
         prev_q[done_info_q.carrier].win_offset <= done_info_q.win_offset;
+        prev_q[done_info_q.carrier].track <= track_now;
         prev_q[done_info_q.carrier].phase <= phase_now;
         prev_q[done_info_q.carrier].energy <= energy_q;
       end
@@ -622,6 +631,7 @@ module iw_chest_meas
     end else begin
       done_o.valid <= finish;
       done_o.info <= done_info_q;
+      done_o.info.win_offset <= track_now;
       done_o.phase <= phase_now;
       meas_o <= '0;
       if (finish && measured) begin
@@ -630,7 +640,7 @@ module iw_chest_meas
         meas_o.epoch <= done_info_q.epoch;
         meas_o.from_ref <= 1'b0;
         meas_o.phase_inc <= angle_sum_q - phase_t'(shift_distance_q <<< 6);
-        meas_o.delay <= WinOffW'((slope_product_q + 29'sd32768) >>> 16);
+        meas_o.delay <= delay_now;
       end else if ((state_q == StRefOut) && (ref_pending_q.epoch == epoch_i[ref_pending_q.carrier])) begin
         meas_o.valid <= 1'b1;
         meas_o.carrier <= ref_pending_q.carrier;
