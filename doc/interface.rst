@@ -143,8 +143,9 @@ Symbols of different carriers never interleave inside a symbol.
    * - [29]
      - gap
      - set on every transfer of the first symbol of the carrier admitted to
-       the output buffer after one or more of its data symbols were dropped
-       or discarded; symbols admitted earlier leave without it
+       the output buffer after one or more of its data symbols that precede
+       it were dropped or discarded (see Counters); symbols older than the
+       missing ones leave without it
 
 The master follows the AXI4-Stream rules: once m_axis_tvalid_o is asserted,
 tdata, tuser and tlast hold until the transfer completes. m_axis_tvalid_o is low
@@ -448,7 +449,10 @@ restart with the new configuration. A refused apply does not cancel a
 waiting restart request, which is then carried out with the applied
 configuration. Restarts of different carriers are independent.
 
-The CFG_ERR cause is also raised when PLAN_ERROR of the carrier rises.
+The CFG_ERR cause is also raised once for every restart after which the new
+plan of the carrier has PLAN_ERROR set, in the clock in which that plan first
+shows. An apply of a center frequency without a plan therefore raises it
+every time, also when the previous plan had the same error.
 
 Counters
 ~~~~~~~~
@@ -461,12 +465,22 @@ to zero.
 IN_FLIGHT counts the data symbols of the carrier that have left the framer and
 have not yet been admitted, refused or dropped. A data_start event adds one,
 and every out_admit, out_drop and fft_drop_data event takes one. Events of one
-clock are added together, and the count never goes below zero. When the
-carrier restarts, the count before that clock is added to CNT_DISCARD, the
-count becomes zero, and the events of the restart clock do not change it. When
-the count added is not zero, and on every fft_drop_data event, the carrier's
-gap_set pulse is sent to the equalizer one clock later, so that the next data
-symbol admitted for the carrier carries the gap flag.
+clock are added together, and the count never goes below zero, nor above 255.
+The events of a restart clock belong to the symbols before the restart. When
+the carrier restarts, the count including the events of that clock is added
+to CNT_DISCARD and the count becomes zero. When the amount added is not zero,
+the carrier's gap_set pulse is sent to the equalizer one clock later, so that
+the next data symbol admitted for the carrier carries the gap flag.
+
+A transform drop (fft_drop_data) always takes the newest symbol in flight.
+The symbols still in flight ahead of it are older and leave first, each with
+an out_admit or out_drop event, and the gap flag belongs to the symbol that
+follows the dropped one. The gap_set pulse is therefore sent one clock after
+the event by which the last of those older symbols leaves, or one clock after
+the drop when none is in flight. Up to eight such pending flags are kept per
+carrier by their place in the in-flight order, and a flag whose place is
+eight or more symbols behind the oldest is kept at the eighth. A restart
+clears the pending flags.
 
 Interrupts
 ~~~~~~~~~~
@@ -494,7 +508,7 @@ carrier c in bits [8 c + 5 : 8 c]. The other bits read as zero.
      - fft_drop
    * - 8 c + 4
      - CFG_ERR
-     - a refused apply, or PLAN_ERROR rising
+     - a refused apply, or a restart whose new plan has PLAN_ERROR
    * - 8 c + 5
      - RSEARCH_FAIL
      - rsearch_fail
@@ -525,7 +539,8 @@ Simultaneous requests
    * - shadow write and the clock in which the apply is carried out
      - the write completes first, so the new value is applied
    * - restart and in-flight events of the carrier
-     - the events are ignored, the count becomes zero
+     - the events are counted into the amount added to CNT_DISCARD, the
+       count becomes zero
    * - data_start and out_admit, out_drop or fft_drop_data
      - all are added together
    * - restarts of different carriers

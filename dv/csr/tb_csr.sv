@@ -439,23 +439,44 @@ module tb_csr;
     write_reg(caddr(2, OffNData), 32'd100);
     write_reg(AddrIrqStatus, 32'hffff_ffff);
 
-    // plan error rising raises cfg_err
+    // every restart whose new plan has an error raises cfg_err, a repeated apply too; the plan is
+    // driven as the front-end chapter states it, zero for three clocks after the restart
+    wait_clocks(Holdoff);
+    for (int k = 0; k < 2; k++) begin
+      write_reg(caddr(3, OffApply), 32'h1);
+      wait (restart[3]);
+      @(negedge clk);
+      plan[3] = '0;
+      wait_clocks(3);
+      @(negedge clk);
+      plan[3].error = 1'b1;
+      wait_clocks(2);
+      read_reg(AddrIrqStatus, data);
+      check(data[IrqCauseStride*3+IrqCfgErr], $sformatf("apply %0d with a plan error did not raise cfg_err", k));
+      write_reg(AddrIrqStatus, 32'hffff_ffff);
+      wait_clocks(2);
+      read_reg(AddrIrqStatus, data);
+      check(data == 0, "cfg_err raised again while plan error holds");
+      wait_clocks(Holdoff);
+    end
+
+    // a plan error that appears without a restart is not a new plan
+    @(negedge clk);
+    plan[3] = '0;
+    wait_clocks(2);
     @(negedge clk);
     plan[3].error = 1'b1;
     wait_clocks(2);
     read_reg(AddrIrqStatus, data);
-    check(data[IrqCauseStride*3+IrqCfgErr], "plan error did not raise cfg_err");
-    write_reg(AddrIrqStatus, 32'hffff_ffff);
-    wait_clocks(2);
-    read_reg(AddrIrqStatus, data);
-    check(data == 0, "cfg_err raised again while plan error holds");
-    plan[3].error = 1'b0;
+    check(data == 0, "cfg_err without a restart");
+    plan[3] = '0;
     group_result("apply");
   endtask
 
   // counters, clear against increment, in-flight and discard
   task automatic test_counters();
     logic [31:0] data;
+    longint unsigned t_leave;
     for (int c = 0; c < NumCarriers; c++) begin
       write_reg(caddr(c, OffCntClear), 32'hff);
     end
@@ -501,10 +522,52 @@ module tb_csr;
     pulse_event(0, "admit");
     pulse_event(0, "drop");
     expect_reg(caddr(0, OffInFlight), 3, "in_flight");
+
+    // a transform drop of the newest symbol flags its successor, after the two older ones left
     pulse_event(0, "fftdata");
     wait_clocks(2);
-    check(gap_cycle[0].size() == 1, "fft_drop_data without gap_set");
+    check(gap_cycle[0].size() == 0, "gap_set before the older symbols left");
     expect_reg(caddr(0, OffInFlight), 2, "in_flight after fft drop");
+    pulse_event(0, "admit");
+    wait_clocks(2);
+    check(gap_cycle[0].size() == 0, "gap_set after one older symbol");
+    @(negedge clk);
+    t_leave = cycle;
+    events[0].out_drop = 1'b1;
+    @(negedge clk);
+    events[0] = '0;
+    wait_clocks(2);
+    check(gap_cycle[0].size() == 1, "fft_drop_data without gap_set");
+    if (gap_cycle[0].size() == 1) begin
+      check(gap_cycle[0][0] == t_leave + 1, "gap_set not one clock after the last older symbol");
+    end
+
+    // with nothing older in flight the flag is sent at once
+    pulse_event(0, "start");
+    pulse_event(0, "fftdata");
+    wait_clocks(2);
+    check(gap_cycle[0].size() == 2, "fft_drop_data with nothing older without gap_set");
+
+    // two drops in flight flag their own successors
+    foreach (gap_cycle[c]) gap_cycle[c].delete();
+    pulse_event(0, "start");
+    pulse_event(0, "start");
+    pulse_event(0, "fftdata");
+    pulse_event(0, "start");
+    pulse_event(0, "start");
+    pulse_event(0, "fftdata");
+    expect_reg(caddr(0, OffInFlight), 2, "in_flight after two fft drops");
+    pulse_event(0, "admit");
+    wait_clocks(2);
+    check(gap_cycle[0].size() == 1, "first drop's successor not flagged");
+    pulse_event(0, "admit");
+    wait_clocks(2);
+    check(gap_cycle[0].size() == 2, "second drop's successor not flagged");
+    expect_reg(caddr(0, OffInFlight), 0, "in_flight after two drops");
+    gap_cycle[0].delete();
+    gap_cycle[0].push_back(0);
+    pulse_event(0, "start");
+    pulse_event(0, "start");
     @(negedge clk);
     events[0].data_start = 1'b1;
     events[0].out_admit  = 1'b1;
@@ -524,6 +587,30 @@ module tb_csr;
     expect_reg(caddr(0, OffCntDiscard), 2, "discard after empty restart");
     pulse_event(0, "admit");
     expect_reg(caddr(0, OffInFlight), 0, "in_flight below zero");
+    // events in the restart clock belong to the old epoch and are counted in the discard
+    write_reg(caddr(0, OffCntClear), 32'h1 << CntDiscard);
+    wait_clocks(Holdoff);
+    for (int k = 0; k < 2; k++) pulse_event(0, "start");
+    foreach (gap_cycle[c]) gap_cycle[c].delete();
+    @(negedge clk);
+    events[0].restart_req = 1'b1;
+    @(negedge clk);
+    events[0] = '0;
+    events[0].data_start = 1'b1;
+    #1;
+    check(restart[0], "restart clock not met");
+    @(negedge clk);
+    events[0] = '0;
+    events[0].data_start = 1'b1;
+    @(negedge clk);
+    events[0] = '0;
+    wait_clocks(2);
+    expect_reg(caddr(0, OffCntDiscard), 3, "events of the restart clock in the discard");
+    expect_reg(caddr(0, OffInFlight), 1, "in_flight after the restart clock");
+    check(gap_cycle[0].size() == 1, "discarding restart without gap_set");
+    pulse_event(0, "admit");
+    wait_clocks(Holdoff);
+    write_reg(caddr(0, OffCntClear), 32'h1 << CntDiscard);
     for (int k = 0; k < 3; k++) pulse_event(0, "start");
     wait_clocks(Holdoff);
     // discard addition meeting its clear

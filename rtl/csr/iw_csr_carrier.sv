@@ -73,6 +73,7 @@ module iw_csr_carrier
   localparam logic [HoldoffW-1:0] HoldoffClocks = HoldoffW'(ClocksPerSymbol - 1);
   localparam int unsigned FlightW = 8;
   localparam logic [FlightW-1:0] FlightMax = '1;
+  localparam int unsigned GapDepth = 8;
   localparam int unsigned CountW = 32;
 
   localparam carrier_cfg_t CfgReset = '{
@@ -99,10 +100,14 @@ module iw_csr_carrier
   logic apply_pending_q;
   logic restart_pending_q;
   logic nd_error_q;
-  logic plan_error_q;
+  logic plan_wait_q;
+  logic plan_error_new;
   logic [FlightW-1:0] flight_q;
   logic [FlightW-1:0] flight_d;
   logic [FlightW-1:0] discard_amount;
+  logic [GapDepth-1:0] gap_mark_q;
+  logic [GapDepth-1:0] gap_mark_d;
+  logic gap_now;
   logic gap_set_q;
 
   logic [ApbDataW-1:0] write_word;
@@ -181,7 +186,7 @@ module iw_csr_carrier
       apply_pending_q <= 1'b0;
       restart_pending_q <= 1'b0;
       nd_error_q <= 1'b0;
-      plan_error_q <= 1'b0;
+      plan_wait_q <= 1'b0;
     end else begin
       shadow_q <= shadow_d;
       cfg_q <= cfg_d;
@@ -189,7 +194,11 @@ module iw_csr_carrier
       holdoff_q <= holdoff_d;
       apply_pending_q <= apply_request && !holdoff_done;
       restart_pending_q <= restart_request && !holdoff_done;
-      plan_error_q <= plan_i.error;
+      if (restart_q) begin
+        plan_wait_q <= 1'b1;
+      end else if (plan_i.ok || plan_i.error) begin
+        plan_wait_q <= 1'b0;
+      end
       if (restart_go) begin
         epoch_q <= epoch_q + 1'b1;
       end
@@ -201,36 +210,63 @@ module iw_csr_carrier
     end
   end
 
+  // The planner clears its output in the clock after a restart and shows the new plan three clocks
+  // later, so the first plan seen after a restart is the new one.
+  assign plan_error_new = plan_wait_q && !restart_q && plan_i.error;
+
   assign cfg_o = cfg_q;
   assign restart_o = restart_q;
   assign epoch_o = epoch_q;
 
-  // data symbols in flight
+  // data symbols in flight, the events of a restart clock still belong to the old epoch
   always_comb begin
     logic signed [FlightW+1:0] next;
+    logic [FlightW-1:0] count;
     next = $signed({2'b00, flight_q}) + (FlightW + 2)'(events_i.data_start) -
         (FlightW + 2)'(events_i.out_admit) - (FlightW + 2)'(events_i.out_drop) -
         (FlightW + 2)'(events_i.fft_drop_data);
-    discard_amount = '0;
-    if (restart_q) begin
-      discard_amount = flight_q;
-      flight_d = '0;
-    end else if (next < 0) begin
-      flight_d = '0;
+    if (next < 0) begin
+      count = '0;
     end else if (next > $signed({2'b00, FlightMax})) begin
-      flight_d = FlightMax;
+      count = FlightMax;
     end else begin
-      flight_d = next[FlightW-1:0];
+      count = next[FlightW-1:0];
+    end
+    discard_amount = restart_q ? count : '0;
+    flight_d = restart_q ? '0 : count;
+  end
+
+  // Gap marks, one bit per in-flight position with the oldest in bit 0. A transform drop marks
+  // the position after the symbols still ahead of it, so the flag lands on the dropped symbol's
+  // successor and not on an older symbol.
+  always_comb begin
+    gap_mark_d = gap_mark_q;
+    if (events_i.out_admit || events_i.out_drop) begin
+      gap_mark_d = gap_mark_q >> 1;
+    end
+    if (events_i.fft_drop_data) begin
+      if (flight_d >= FlightW'(GapDepth)) begin
+        gap_mark_d[GapDepth-1] = 1'b1;
+      end else begin
+        gap_mark_d[flight_d[$clog2(GapDepth)-1:0]] = 1'b1;
+      end
+    end
+    gap_now = gap_mark_d[0];
+    gap_mark_d[0] = 1'b0;
+    if (restart_q) begin
+      gap_mark_d = '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flight_q  <= '0;
-      gap_set_q <= 1'b0;
+      flight_q   <= '0;
+      gap_mark_q <= '0;
+      gap_set_q  <= 1'b0;
     end else begin
-      flight_q  <= flight_d;
-      gap_set_q <= (discard_amount != '0) || events_i.fft_drop_data;
+      flight_q   <= flight_d;
+      gap_mark_q <= gap_mark_d;
+      gap_set_q  <= (discard_amount != '0) || gap_now;
     end
   end
 
@@ -271,7 +307,7 @@ module iw_csr_carrier
     cause_o[CauseLockLoss] = events_i.lock_loss;
     cause_o[CauseOutDrop] = events_i.out_drop;
     cause_o[CauseFftDrop] = events_i.fft_drop;
-    cause_o[CauseCfgErr] = apply_refuse || (plan_i.error && !plan_error_q);
+    cause_o[CauseCfgErr] = apply_refuse || plan_error_new;
     cause_o[CauseRsearchFail] = events_i.rsearch_fail;
   end
 
@@ -352,6 +388,7 @@ module iw_csr_carrier
   `IW_ASSERT(epoch_only_on_restart_a, !restart_q |-> $stable(epoch_q))
   `IW_ASSERT(cfg_only_on_restart_a, !restart_q |-> $stable(cfg_q))
   `IW_ASSERT(no_restart_in_holdoff_a, (holdoff_q != '0) |-> !restart_go)
+  `IW_ASSERT(one_leave_per_clock_a, !(events_i.out_admit && events_i.out_drop))
   `IW_ASSERT(applied_nd_valid_a,
              cfg_q.n_data[1:0] == 2'd0 && cfg_q.n_data >= 8'd4 && cfg_q.n_data <= 8'd252)
   `IW_PROVE(restart_spacing_p, !restart_q || (holdoff_q == HoldoffClocks))
