@@ -156,6 +156,10 @@ with the reliability definition above. The unit part runs these phases:
    * - full-rate
      - none
      - output rate with tready high
+   * - gap-at-admission
+     - none
+     - gap_set_i in the clock of each first RE, alternately of the admitted
+       carrier and of the next one
    * - random
      - tready low with probability 0.2, idle clocks between REs
      - gap_set_i pulses, gap flags

@@ -168,6 +168,8 @@ module tb_eq;
   int gappy = 0;
   int retune_at = -1;
   int retune_carrier = 1;
+  // 1 pulses gap_set of the job's own carrier with its first re, 2 that of the next carrier
+  int gap_with_first = 0;
 
   function automatic logic pilot_of(int v, int m);
     int cont[16] = '{9, 81, 129, 177, 228, 276, 324, 363, 405, 444, 492, 540, 591, 639, 687, 759};
@@ -219,6 +221,10 @@ module tb_eq;
       re.tag.bin_shift = '0;
       re.tag.first = (n == 0);
       re.tag.last = (n == NumActive - 1);
+      if (gap_with_first != 0) begin
+        gap_set = '0;
+        if (n == 0) gap_set[(job.carrier+gap_with_first-1)%NumCarriers] = 1'b1;
+      end
       re.v = VW'(v);
       re.pilot = pilot_of(v, job.data_index);
       re.y.re = SampleW'(rand_sample(amp_y - 1));
@@ -233,6 +239,10 @@ module tb_eq;
     end
     @(negedge clk);
     re = '0;
+    if (gap_with_first != 0) begin
+      gap_set = '0;
+      gap_with_first = 3 - gap_with_first;
+    end
   endtask
 
   // job engine, one job at a time in trigger order
@@ -405,6 +415,14 @@ module tb_eq;
                real'(transfers - n0) / real'(cycle - t0));
     end
     drain();
+
+    // gap_set in the clock of an admission, of the admitted carrier and of another one
+    gap_with_first = 1;
+    offsets = '{0, 1100, 2300, 3400};
+    run_traffic("gap-at-admission", 4, offsets, 4'hf);
+    drain();
+    gap_with_first = 0;
+    check_empty("gap-at-admission");
 
     // random back-pressure, idle gaps between REs and gap_set pulses
     ready_mode = ReadyRandom;
