@@ -161,8 +161,17 @@ detector places the framer 24 samples earlier than that estimate, because the
 center estimate is biased late by about 8 samples at high SNR and 16 samples
 at 3 dB. The framer therefore takes sample mid + 41 as the first sample of the
 R period, and R's window starts 40 samples before R's useful part. The timing
-loop then moves the window to its nominal place 16 samples before the useful
-part.
+loop enters 16 of the extra 24 samples as a known correction at R, so the
+period before the first data symbol is 1,168 samples and D0's window starts
+24 samples before its useful part, as far as the detection can tell. R's own
+measurement arrives two to four symbols later and removes the rest of the
+error. The first data symbol keeps 8 samples of extra lead because the
+detection can be late by more than its bias. The directed unit test places R
+from 17 to 44 samples before its useful part, so D0 lies 1 to 28 samples
+before its useful part, clear of the next symbol and inside the range where
+interpolation set 1 reaches -41 dB or better on a flat channel (-49.1 dB at
+16 samples, -47.4 dB at 24, -41.6 dB at 28, -36.8 dB at 32, from
+scripts/gen_chest_tables.py).
 
 Fractional offset
 ~~~~~~~~~~~~~~~~~
@@ -415,13 +424,18 @@ rho, the drift in samples per symbol, both in 32 bits with 24 fraction bits.
   removed by single slips on consecutive periods. A step of up to 96 samples keeps the window
   start (p = 112) inside the next period and the FFT load within its bound,
   because a period of 1,056 samples is still 4,224 clocks.
-- At p = 112 of R, tau is saved as tau_R.
+- At p = 112 of R, tau is saved as tau_R. At p = 112 of the R that follows a
+  detection (the carrier is in acquire), tau and K are first raised by 16.0,
+  so tau_R includes that part of the framer's extra lead, and the step at the
+  end of that R period is +16.
 - A measurement with from_ref low and delay d (8 fraction bits) gives
   err = -(d << 16), then rho += err >>> time_ki_shift and
   tau += err >>> time_kp_shift. iw_chest has already removed the window
   offset difference of the two symbols, so d is the error of the prediction.
 - A measurement with from_ref high gives
-  corr = ((-d - 4,096) << 16) - tau_R, then tau += corr and K += corr.
+  corr = ((-d - 4,096) << 16) - tau_R, then tau += corr and K += corr. After
+  a detection, corr is the detection's own error plus the 8.0 of the
+  framer's lead that was not entered.
 
 iw_chest reports delays as phase slopes, so a later signal reads negative and
 a window 16 samples early reads -16.0 (-4,096). K is the sum of the
@@ -443,6 +457,27 @@ and iw_chest removes it from later measurements, so neither loop sees a
 jump. win_offset is the negative of tau - K because tau is the delay of the
 signal behind the window, while win_offset counts the window's own delay. Recommended shifts
 are 2 for time_kp_shift and 6 for time_ki_shift.
+
+Sampling clock offset
+~~~~~~~~~~~~~~~~~~~~~
+
+A sampling clock offset of eps moves the signal by 1,152 eps samples per
+symbol (0.0576 at 50 ppm), and the window follows it by single slips. The
+loop's rho converges over about 2^time_ki_shift symbols, and until it has,
+win_offset misses part of the drift between two symbols. The interpolation
+of iw_chest therefore turns pilots by its tracked offset, which adds the
+measured delay changes to the window offset differences (channel estimator
+chapter), and the loop only decides where the window lies. Without the
+tracked offset a carrier at 50 ppm loses about 10 dB of EVM on the last data
+symbols of a frame, whose pilots are held from three symbols earlier.
+
+The reference for a carrier with a sampling clock offset is a receiver with
+exact timing, frequency and channel (dv/model/iwmodel/ideal_rx.py). Its
+windows lie 16 samples before the true useful parts, the residual carrier is
+removed exactly, and each bin is divided by its exact diagonal term, so its
+EVM is the floor set by the intercarrier interference of the offset and by
+any channel noise. The EVM of a carrier within the specified offset of
++-50 ppm is to be no more than 1 dB above that floor.
 
 Status
 ------
@@ -509,8 +544,9 @@ part, the integer offset check passes and the total offset
        acquire and in track, failure limits 0, 1 and 2
      - ``make test-sync-unit``
      - 16 of 16 carriers
-   * - eight single slips after an 8-sample R correction, on S and on R,
-       with win_offset following every slip and no jump of the loop status
+   * - the 16-sample step before D0, then eight single slips after an
+       8-sample R correction, on S and on R, with win_offset following every
+       step and no jump of the loop status
      - ``make test-sync-unit``
      - passed
    * - at least 99 % detection at 3 dB SNR over 400 seeded trials, half of

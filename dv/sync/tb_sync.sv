@@ -390,7 +390,11 @@ module tb_sync;
       j = (arrival - Idle - c) / 4 - FftN;
       if (sym_o.tag.first) begin
         automatic int win = int'(sym_o.tag.win_offset);
-        if (last_win[c] >= 0 && win != last_win[c] && win != last_win[c] + 256) win_jumps[c]++;
+        // a single slip, or the 16-sample step that takes out most of the detection's lead before D0
+        automatic logic lead_step = (sym_o.tag.kind == SymD) && (sym_o.tag.frame == 0) &&
+            (sym_o.tag.data_index == 0) && (win == last_win[c] + 16 * 256);
+        if (last_win[c] >= 0 && win != last_win[c] && win != last_win[c] + 256 && !lead_step)
+          win_jumps[c]++;
         last_win[c]  = win;
         cap_count[c] = 0;
         if (sym_o.tag.kind == SymR && sym_o.tag.frame == 0) r_start[c] = j;
@@ -448,7 +452,8 @@ module tb_sync;
     end
   end
 
-  // one reference measurement after acquisition, the window 8 samples early
+  // one reference measurement after acquisition, R's window 40 samples before the useful part, so
+  // 8 samples early once the loop's 16-sample step before D0 is taken
   always @(posedge clk_i) begin
     meas_i <= '0;
     for (int c = 0; c < NumCarriers; c++) begin
@@ -457,7 +462,7 @@ module tb_sync;
         meas_i.carrier <= carrier_t'(c);
         meas_i.epoch <= epoch_i[c];
         meas_i.from_ref <= 1'b1;
-        meas_i.delay <= -16'sd6144;
+        meas_i.delay <= -16'sd10240;
         ref_meas_due[c] = 2;
         break;
       end

@@ -25,6 +25,7 @@ module iw_sync_loops
   localparam int unsigned DelayScale = LoopFracW - WinOffFracW;
   localparam loop_t Half = loop_t'(2 ** (LoopFracW - 1));
   localparam logic signed [WinOffW-1:0] RefLead = WinOffW'(16 * 2 ** WinOffFracW);
+  localparam loop_t DetectLead = loop_t'(16 * 2 ** LoopFracW);
 
   // kept out of a ?: with an unsigned '0, which would make the shift logical
   function automatic loop_t shift_path(loop_t value, logic [3:0] shift);
@@ -144,6 +145,16 @@ module iw_sync_loops
         tau_q[c] <= tau_q[c] + step_add + meas_add;
         if (ref_start_i && (ref_carrier_i == carrier_t'(c))) begin
           tau_ref_q[c] <= tau_q[c];
+        end
+
+        // The framer places the first R after a detection 24 samples earlier than its estimate.
+        // Sixteen of them are entered as a known correction here, so the first data symbol is
+        // stepped near its place before R's own measurement arrives. The other eight keep it clear
+        // of the next symbol when the detection is late.
+        if (ref_start_i && (ref_carrier_i == carrier_t'(c)) && !track_i[c]) begin
+          tau_q[c] <= tau_q[c] + step_add + meas_add + DetectLead;
+          jump_q[c] <= jump_q[c] + DetectLead;
+          tau_ref_q[c] <= tau_q[c] + DetectLead;
         end
         if (clear_i[c]) begin
           tau_q[c]     <= '0;
