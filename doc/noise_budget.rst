@@ -17,11 +17,12 @@ Total
 
 The specification's EVM target is -38 dB without channel noise. The
 double-precision receiver model (dv/model/iwmodel/float_rx.py), which runs
-the same algorithm with unquantized arithmetic, reaches -44.7 dB on a flat
-channel with interpolation set 1. That error comes from the channel
-estimator itself (time and frequency interpolation and the edge rows) and is
-not a budget item. It leaves -39.0 dB for the implementation. The stages are
-allocated about -42 dB together, so 3 dB remains as margin.
+the same algorithm with unquantized arithmetic, reaches -47.7 dB on a flat
+channel with interpolation set 1 (``make test-model``). That error comes from
+the channel estimator itself (time and frequency interpolation and the edge
+rows) and is not a budget item. It leaves -38.5 dB for the implementation.
+The stages are allocated about -42 dB together, so 3.5 dB remains as
+margin.
 
 The budget is evaluated at -30 dBFS per carrier, the lowest carrier level in
 the specified range (four equal carriers at a composite level of -24 dBFS).
@@ -124,5 +125,6 @@ rounding of the stage outputs. The passband error of the quantized filters is
 not included. The derotator and equalizer shares use the stated error bounds
 as uniform errors, which overstates them. A sampling clock offset adds
 inter-carrier interference that no word length removes (about -34 dB averaged
-over the band at 50 ppm), so the noiseless EVM target can be met only without
-it.
+over the band at 50 ppm, and -33.5 dB for the receiver with exact timing,
+frequency and channel in ``make test-model``), so the noiseless EVM target
+can be met only without it.

@@ -149,6 +149,7 @@ class CarrierResult:
         self.skips = []
         self.gaps = 0
         self.beyond = 0
+        self.worst = -np.inf
 
 
 def check_carrier(cid, symbols, segs, sco_ppm, clocks):
@@ -231,8 +232,11 @@ def check_carrier(cid, symbols, segs, sco_ppm, clocks):
             res.failures.append(f"pilot flags wrong at cycle {sym.cycle}")
         ref = seg["values"][frame, index]
         data = ~seg["pilot"][index]
-        res.err += np.sum(np.abs(sym.values[data] - ref[data]) ** 2)
-        res.ref += np.sum(np.abs(ref[data]) ** 2)
+        err = np.sum(np.abs(sym.values[data] - ref[data]) ** 2)
+        power = np.sum(np.abs(ref[data]) ** 2)
+        res.err += err
+        res.ref += power
+        res.worst = max(res.worst, 10 * np.log10(max(err, 1e-30) / power))
 
     # symbols of the last signal that should have left before the end
     if pos is not None and seg_index == len(segs) - 1:
@@ -298,9 +302,22 @@ def main(argv=None):
         print(f"MEASURED symbols_after_transmission carrier {cid} {res.beyond}")
         print(f"MEASURED drop_counters carrier {cid} {drops}")
         print(f"MEASURED evm_db carrier {cid} {evm:.2f}")
+        print(f"MEASURED evm_db_worst_symbol carrier {cid} {res.worst:.2f}")
         failures = list(res.failures)
         if "evm_db_max" in targets and not evm <= targets["evm_db_max"]:
             failures.append(f"EVM {evm:.2f} dB above {targets['evm_db_max']} dB")
+        if "evm_db_max" in targets and not res.worst <= targets["evm_db_max"]:
+            failures.append(f"a symbol's EVM {res.worst:.2f} dB above {targets['evm_db_max']} dB")
+        key = f"c{cid}_ideal_evm_db"
+        if "ideal_margin_db" in targets:
+            if key not in expected:
+                failures.append("no ideal-receiver EVM in expected.npz")
+            else:
+                floor = float(expected[key])
+                print(f"MEASURED evm_vs_ideal_db carrier {cid} {evm - floor:.2f}")
+                if not evm <= floor + targets["ideal_margin_db"]:
+                    failures.append(f"EVM {evm:.2f} dB more than {targets['ideal_margin_db']} dB "
+                                    f"above the ideal receiver's {floor:.2f} dB")
         key = f"c{cid}_float_evm_db"
         if "float_margin_db" in targets:
             if key not in expected:

@@ -13,6 +13,10 @@ WINDOW_ADVANCE = 16
 SEGMENT = 5
 SHIFTS = (-4, -2, 0, 2, 4)
 MEAN_K = np.mean(np.abs(CP_K))
+REF_LEAD_EXTRA = 24
+REF_LEAD_ENTERED = 16
+STEP_COARSE = 12
+STEP_MAX = 96
 
 
 # front end
@@ -46,7 +50,7 @@ def wiener_row(offset, taps, max_delay):
     return np.linalg.solve(r_pp, r_p)
 
 
-INTERP_SETS = {0: (2, None), 1: (4, 48), 2: (6, 96), 3: (8, 144)}
+INTERP_SETS = {0: (2, None), 1: (4, 32), 2: (8, 64), 3: (8, 112)}
 
 
 def interp_matrix(interp_set):
@@ -142,6 +146,7 @@ class FloatRx:
         self.time_kp = gain(time_kp)
         self.time_ki = gain(time_ki)
         self.trace = []
+        self.windows = []
 
     def run(self, r, first_sample=1200):
         found = detect(r, first_sample)
@@ -152,20 +157,21 @@ class FloatRx:
         freq_int = 0.0
         freq = word_frac
 
-        # framer starts 24 samples early, the timing loop slips it into place
-        pos = start - wf.CP_LEN - 24 + wf.SYM_LEN
+        # framer starts 24 samples early; the first R enters 16 of them, so D0 is stepped near its place
+        pos = start - wf.CP_LEN - REF_LEAD_EXTRA + wf.SYM_LEN
         slot = 1
         theta = 0.0
-        slips = 0
         tau = 0.0
-        drift = 0.0
+        jump = 0.0
         rho = 0.0
+        tau_ref = 0.0
         q = 0
         zc = wf.zc_values()
         pilots = wf.pilot_values()
         stored = []
         frame = 0
         pending = []
+        step = 0
         while pos + wf.SYM_LEN + 2 < len(r):
             kind = slot % (self.n_data + 2)
             n = np.arange(wf.SYM_LEN)
@@ -173,7 +179,8 @@ class FloatRx:
             theta = np.mod(theta + 2 * np.pi * freq * wf.SYM_LEN, 2 * np.pi)
             win = rot[wf.CP_LEN - WINDOW_ADVANCE:wf.CP_LEN - WINDOW_ADVANCE + wf.FFT_N]
             bins = np.fft.fft(8 * win) / 32
-            w_off = slips - drift
+            w_off = jump - tau
+            self.windows.append((slot, kind, pos + wf.CP_LEN - WINDOW_ADVANCE, step, rho))
 
             def y_at(v, shift):
                 return bins[(np.asarray(v) - wf.DC + shift) % wf.FFT_N]
@@ -183,48 +190,53 @@ class FloatRx:
                     shift, ratio = integer_search(lambda v: y_at(v, q))
                     q += shift
                     self.trace.append(("rsearch", shift, ratio))
+                    tau += REF_LEAD_ENTERED
+                    jump += REF_LEAD_ENTERED
+                    w_off = jump - tau
+                tau_ref = tau
                 y = y_at(wf.V, q)
                 stored.append({"kind": "R", "y": y, "w": w_off, "frame": frame, "q": q,
                                "x": zc, "cycle": pos * 4})
-                if slot == 1:
-                    g = y[GRID_V] * np.conj(zc[GRID_V])
-                    slope = np.angle(np.sum(g[1:] * np.conj(g[:-1]))) / (2 * np.pi)
-                    window_pos = slope * wf.FFT_N / 3
-                    tau += -WINDOW_ADVANCE - window_pos
-                    self.trace.append(("ref_delay", window_pos))
+
+                # every R corrects the delay estimate
+                g = y[GRID_V] * np.conj(zc[GRID_V])
+                slope = np.angle(np.sum(g[1:] * np.conj(g[:-1]))) / (2 * np.pi)
+                window_pos = slope * wf.FFT_N / 3
+                pending.append((slot + 2, ("ref", -WINDOW_ADVANCE - window_pos - tau_ref)))
+                self.trace.append(("ref_delay", window_pos))
             elif kind >= 2:
                 m = kind - 2
                 y = y_at(wf.V, q)
                 x = np.where(wf.pilot_mask(m), pilots, 0)
                 stored.append({"kind": "D", "m": m, "y": y, "w": w_off, "frame": frame, "q": q,
-                               "x": x, "cycle": pos * 4})
+                               "x": x, "cycle": pos * 4, "slot": slot})
                 meas = self.measure(stored)
                 if meas is not None:
                     pending.append((slot + 2, meas))
 
             # loops act two slots after the measured symbol
-            for _, (inc, delay) in [p for p in pending if p[0] == slot + 1]:
+            for _, meas in [p for p in pending if p[0] == slot + 1]:
+                if meas[0] == "ref":
+                    tau += meas[1]
+                    jump += meas[1]
+                    continue
+                inc, delay = meas
                 u = 1.125 * inc / (2 * np.pi) / wf.SYM_LEN
                 freq_int += self.freq_ki * u
                 freq = word_frac + freq_int + self.freq_kp * u
-                err = -delay - rho
-                rho += self.time_ki * err
-                tau += self.time_kp * err
-                drift += self.time_kp * err
+                rho += self.time_ki * -delay
+                tau += self.time_kp * -delay
             pending = [p for p in pending if p[0] > slot + 1]
 
-            # period start of the next slot
+            # period start of the next slot, single slips and large steps
             period = wf.SYM_LEN
-            tau += rho
-            drift += rho
-            if tau >= 0.5:
-                period += 1
-                tau -= 1
-                slips += 1
-            elif tau < -0.5:
-                period -= 1
-                tau += 1
-                slips -= 1
+            whole = int(np.floor(tau + rho + 0.5))
+            if abs(whole) >= STEP_COARSE:
+                step = max(-STEP_MAX, min(STEP_MAX, whole))
+            else:
+                step = int(np.sign(whole))
+            tau += rho - step
+            period += step
             pos += period
             slot += 1
             if kind == self.n_data + 1:
@@ -236,9 +248,12 @@ class FloatRx:
         prev = stored[-2] if len(stored) > 1 else None
         if prev is None or prev["frame"] != cur["frame"]:
             cur["phi"] = 0.0
+            cur["t"] = cur["w"]
             return None
+        prev.setdefault("t", prev["w"])
         if prev["kind"] == "D" and prev["m"] != cur["m"] - 1:
             cur["phi"] = prev.get("phi", 0.0)
+            cur["t"] = prev["t"] + cur["w"] - prev["w"]
             return None
         v = wf.CONT_PILOTS
         ratio = (cur["y"][v] / cur["x"][v]) * np.conj(prev["y"][v] / prev["x"][v])
@@ -255,6 +270,8 @@ class FloatRx:
             noise = max(0.0, energy - 2 * abs(total)) / 32
             cur["noise"] = noise
         delay = np.angle(upper * np.conj(lower)) / (2 * np.pi) * wf.FFT_N / (2 * MEAN_K)
+        # the measured delay change follows the signal, where the window offset follows the loop
+        cur["t"] = prev["t"] + cur["w"] - prev["w"] + delay
         distance = wf.SYM_LEN + round(cur["w"]) - round(prev["w"])
         inc = np.angle(np.exp(1j * (dphi - 2 * np.pi * cur["q"] * distance / wf.FFT_N)))
         return inc, delay
@@ -278,6 +295,7 @@ class FloatRx:
                 sigma = sym["noise_avg"] if sym["noise_avg"] is not None else 0.0
                 x = y * np.conj(h) / (np.abs(h) ** 2 + sigma)
                 out.append(Symbol(frame, m, x[wf.ACTIVE], sym["cycle"]))
+                out[-1].slot = sym["slot"]
         return out
 
     def pilot_estimate(self, sym, m_src, ref, data):
@@ -309,7 +327,7 @@ class FloatRx:
                 if est is None or weight == 0:
                     continue
                 values, src = est
-                turn = (sym["phi"] - src["phi"]) + GRID_K[sel] * (sym["w"] - src["w"]) / wf.FFT_N * 2 * np.pi
+                turn = (sym["phi"] - src["phi"]) + GRID_K[sel] * (sym["t"] - src["t"]) / wf.FFT_N * 2 * np.pi
                 acc += weight * values[sel] * np.exp(1j * turn)
             out[sel] = acc
         return out
@@ -334,3 +352,58 @@ def reference_evm(samples, case, expected):
         res = check.check_carrier(carrier["id"], symbols, segs, carrier["sco_ppm"], clocks)
         result[carrier["id"]] = 10 * np.log10(res.err / res.ref) if res.ref else np.inf
     return result
+
+
+def window_errors(rx, carrier, delay):
+    """Window start minus its nominal place 16 samples before the useful part, per slot."""
+    eps = carrier["sco_ppm"] * 1e-6
+    errors = {}
+    since = {}
+    count = 0
+    for slot, _, first, step, _ in rx.windows:
+        count = 0 if step else count + 1
+        useful = slot * wf.SYM_LEN + wf.CP_LEN
+        nominal = carrier["start_sample"] / wf.OVERSAMPLE + useful * (1 + eps) + delay - WINDOW_ADVANCE
+        errors[slot] = first - nominal
+        since[slot] = count
+    return errors, since
+
+
+def main(argv=None):
+    import argparse
+    from . import check
+    from . import gen
+    parser = argparse.ArgumentParser(description="per-symbol EVM and window error of the model")
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--frames", type=int)
+    args = parser.parse_args(argv)
+    case = cases.load(args.case, args.frames)
+    samples, expected = gen.build(case)
+    for carrier in case["carriers"]:
+        segs = check.load_segments(expected, carrier["id"])
+        if not segs or carrier.get("retune"):
+            continue
+        seg = segs[0]
+        r, delay = baseband(samples.astype(float), carrier["center_hz"])
+        rx = FloatRx(carrier["n_data"], carrier["interp_set"], carrier["freq_kp"], carrier["freq_ki"],
+                     carrier["time_kp"], carrier["time_ki"])
+        symbols = rx.run(r)
+        errors, since = window_errors(rx, carrier, delay)
+        print(f"carrier {carrier['id']}: slot frame m window_error_samples slots_since_slip evm_db")
+        by_index = {}
+        for sym in symbols:
+            if sym.frame >= len(seg["values"]):
+                continue
+            ref = seg["values"][sym.frame, sym.index]
+            data = ~seg["pilot"][sym.index]
+            evm = 10 * np.log10(np.sum(np.abs(sym.values[data] - ref[data]) ** 2) / np.sum(np.abs(ref[data]) ** 2))
+            by_index.setdefault(sym.index, []).append(evm)
+            print(f"  {sym.slot:5d} {sym.frame:4d} {sym.index:3d} {errors[sym.slot]:8.3f} "
+                  f"{since[sym.slot]:4d} {evm:7.2f}")
+        for m, values in sorted(by_index.items()):
+            print(f"MEASURED float_evm_db_by_index carrier {carrier['id']} m {m} {np.mean(values):.2f}")
+
+
+if __name__ == "__main__":
+    import sys
+    sys.exit(main())

@@ -105,6 +105,11 @@ def main(argv=None):
         for cid, evm in float_rx.reference_evm(samples, case, expected).items():
             expected[f"c{cid}_float_evm_db"] = np.float64(evm)
             print(f"MEASURED float_evm_db carrier {cid} {evm:.2f}")
+    if "ideal_margin_db" in case["targets"]:
+        from . import ideal_rx
+        for cid, evm in ideal_rx.reference_evm(samples, case, expected).items():
+            expected[f"c{cid}_ideal_evm_db"] = np.float64(evm)
+            print(f"MEASURED ideal_evm_db carrier {cid} {evm:.2f}")
     write_hex(os.path.join(args.out, "adc.hex"), samples)
     write_config(args.out, case)
     np.savez_compressed(os.path.join(args.out, "expected.npz"), **expected)

@@ -15,6 +15,7 @@ from . import eq
 from . import fft
 from . import float_rx
 from . import gen
+from . import ideal_rx
 from . import waveform as wf
 
 ROOT = os.environ.get("IW_ROOT", os.path.abspath(os.path.join(os.path.dirname(__file__), "../../..")))
@@ -163,6 +164,24 @@ def float_checks():
         want = int(round(carrier["cfo_spacings"]))
         ok = shift == want or (abs(carrier["cfo_spacings"] % 2 - 1) < 0.01 and abs(shift - want) == 1)
         verdict(f"float_integer_offset_{carrier['cfo_spacings']:+.0f}", ok, f"q' {shift}")
+
+
+def ideal_checks():
+    # without an offset only the converter is left; at 50 ppm the floor is the analytic
+    # intercarrier interference, the mean of (pi k eps)^2 / 3 over the active bins
+    case = cases.load(os.path.join(CASES, "top_sco.json"), 2)
+    k = (wf.V - wf.DC)[wf.ACTIVE]
+    for ppm in (0.0, 50.0, -50.0):
+        for carrier in case["carriers"]:
+            carrier["sco_ppm"] = ppm
+        samples, expected = gen.build(case)
+        floor = ideal_rx.reference_evm(samples, case, expected)[0]
+        print(f"MEASURED ideal_evm_db {ppm:+.0f} ppm {floor:.2f}")
+        if ppm == 0.0:
+            verdict("ideal_no_offset", floor <= -55)
+        else:
+            ici = 10 * np.log10(np.mean((np.pi * k * ppm * 1e-6) ** 2 / 3))
+            verdict(f"ideal_ici_{ppm:+.0f}ppm", abs(floor - ici) <= 1.0, f"analytic {ici:.2f}")
 
 
 def ddc_filter_checks():
@@ -323,6 +342,7 @@ def main():
         eq_checks()
         checker_checks(work)
         float_checks()
+        ideal_checks()
         ddc_filter_checks()
         ddc_mixer_checks()
         ddc_tone_checks()
