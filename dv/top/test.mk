@@ -16,12 +16,14 @@ TOP_VERILATOR_FLAGS := --binary --timing --assert --timescale 1ns/1ps \
 
 TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-random-stall \
   test-top-reset test-top-regs test-top-retune test-top-overflow test-top-restart \
-  test-top-offsets test-top-offsets-fractional test-top-sco test-top-slip-on-r
+  test-top-offsets test-top-offsets-fractional test-top-sco test-top-slip-on-r \
+  test-top-sco-floor test-top-sco-100
 
 .PHONY: top-sim test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-64-frames \
   test-top-random-stall \
   test-top-reset test-top-regs test-top-retune test-top-overflow test-top-restart \
-  test-top-offsets test-top-offsets-fractional test-top-sco test-top-slip-on-r
+  test-top-offsets test-top-offsets-fractional test-top-sco test-top-slip-on-r \
+  test-top-sco-floor test-top-sco-100 test-top-sco-long
 
 top-sim: $(TOP_SIM)
 
@@ -63,6 +65,36 @@ test-top-sco: $(TOP_SIM) pyenv
 
 test-top-slip-on-r: $(TOP_SIM) pyenv
 	$(TOP_RUN) slip-on-r top_slip_on_r stream yes
+
+# the sampling-offset cases judged against the receiver with exact timing and channel
+test-top-sco-floor: $(TOP_SIM) pyenv
+	rc=0; $(TOP_RUN) sco-floor top_sco_floor stream yes || rc=1; \
+	  $(TOP_RUN) slip-on-r-floor top_slip_on_r_floor stream yes || rc=1; exit $$rc
+
+# one carrier at +50 and -50 ppm with noise; the vectors are written in chunks, and the report
+# prints the EVM and the output timing drift per block of 100 frames
+LONG_ENV := PYTHONPATH=$(IW_ROOT)/dv/model
+
+define run_long
+( rm -rf $(TOP_BUILD)/$(1) && mkdir -p $(TOP_BUILD)/$(1) \
+  && $(LONG_ENV) $(PY) -m iwmodel.longrun gen --case $(IW_ROOT)/dv/tests/cases/$(2).json \
+     --dir $(TOP_BUILD)/$(1) --frames $(3) \
+  && { $(TOP_SIM) +test=stream +dir=$(TOP_BUILD)/$(1) +verilator+rand+reset+2 \
+       +verilator+seed+$(SEED) > $(TOP_BUILD)/$(1)/sim.log 2>&1; sim_rc=$$?; \
+       grep -E '^(RESULT|MEASURED)' $(TOP_BUILD)/$(1)/sim.log; \
+       test $$sim_rc -eq 0 && grep -q '^RESULT tb .* PASS' $(TOP_BUILD)/$(1)/sim.log; } \
+  && $(LONG_ENV) $(PY) -m iwmodel.longrun report --case $(IW_ROOT)/dv/tests/cases/$(2).json \
+     --dir $(TOP_BUILD)/$(1) --frames $(3) \
+  && echo "RESULT $(1) PASS" ) || { echo "RESULT $(1) FAIL"; rc=1; }
+endef
+
+test-top-sco-100: $(TOP_SIM) pyenv
+	rc=0; $(call run_long,sco-100-plus,top_sco_long_plus,100); \
+	  $(call run_long,sco-100-minus,top_sco_long_minus,100); exit $$rc
+
+test-top-sco-long: $(TOP_SIM) pyenv
+	rc=0; $(call run_long,sco-long-plus,top_sco_long_plus,1000); \
+	  $(call run_long,sco-long-minus,top_sco_long_minus,1000); exit $$rc
 
 test-top-reset: $(TOP_SIM) pyenv
 	FRAMES=5 $(TOP_RUN) reset top_one_carrier reset no
