@@ -452,7 +452,8 @@ module tb_csr;
       plan[3].error = 1'b1;
       wait_clocks(2);
       read_reg(AddrIrqStatus, data);
-      check(data[IrqCauseStride*3+IrqCfgErr], $sformatf("apply %0d with a plan error did not raise cfg_err", k));
+      check(data[IrqCauseStride*3+IrqCfgErr], $sformatf(
+            "apply %0d with a plan error did not raise cfg_err", k));
       write_reg(AddrIrqStatus, 32'hffff_ffff);
       wait_clocks(2);
       read_reg(AddrIrqStatus, data);

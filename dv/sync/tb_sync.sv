@@ -391,9 +391,9 @@ module tb_sync;
       if (sym_o.tag.first) begin
         automatic int win = int'(sym_o.tag.win_offset);
         // a single slip, or the 16-sample step that takes out most of the detection's lead before D0
-        automatic logic lead_step = (sym_o.tag.kind == SymD) && (sym_o.tag.frame == 0) &&
-            (sym_o.tag.data_index == 0) && (win == last_win[c] + 16 * 256);
-        if (last_win[c] >= 0 && win != last_win[c] && win != last_win[c] + 256 && !lead_step)
+        if (last_win[c] >= 0 && win != last_win[c] && win != last_win[c] + 256 &&
+            !(sym_o.tag.kind == SymD && sym_o.tag.frame == 0 && sym_o.tag.data_index == 0 &&
+              win == last_win[c] + 16 * 256))
           win_jumps[c]++;
         last_win[c]  = win;
         cap_count[c] = 0;

@@ -221,19 +221,19 @@ module iw_csr_carrier
   // data symbols in flight, the events of a restart clock still belong to the old epoch
   always_comb begin
     logic signed [FlightW+1:0] next;
-    logic [FlightW-1:0] count;
+    logic [FlightW-1:0] settled;
     next = $signed({2'b00, flight_q}) + (FlightW + 2)'(events_i.data_start) -
         (FlightW + 2)'(events_i.out_admit) - (FlightW + 2)'(events_i.out_drop) -
         (FlightW + 2)'(events_i.fft_drop_data);
     if (next < 0) begin
-      count = '0;
+      settled = '0;
     end else if (next > $signed({2'b00, FlightMax})) begin
-      count = FlightMax;
+      settled = FlightMax;
     end else begin
-      count = next[FlightW-1:0];
+      settled = next[FlightW-1:0];
     end
-    discard_amount = restart_q ? count : '0;
-    flight_d = restart_q ? '0 : count;
+    discard_amount = restart_q ? settled : '0;
+    flight_d = restart_q ? '0 : settled;
   end
 
   // Gap marks, one bit per in-flight position with the oldest in bit 0. A transform drop marks
