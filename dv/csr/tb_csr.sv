@@ -565,6 +565,19 @@ module tb_csr;
     wait_clocks(2);
     check(gap_cycle[0].size() == 2, "second drop's successor not flagged");
     expect_reg(caddr(0, OffInFlight), 0, "in_flight after two drops");
+
+    // a drop behind eight older symbols is kept at the eighth place
+    foreach (gap_cycle[c]) gap_cycle[c].delete();
+    for (int k = 0; k < 9; k++) pulse_event(0, "start");
+    pulse_event(0, "fftdata");
+    for (int k = 0; k < 6; k++) pulse_event(0, "admit");
+    wait_clocks(2);
+    check(gap_cycle[0].size() == 0, "gap_set before the eighth place");
+    pulse_event(0, "admit");
+    wait_clocks(2);
+    check(gap_cycle[0].size() == 1, "gap_set not at the eighth place");
+    pulse_event(0, "admit");
+    expect_reg(caddr(0, OffInFlight), 0, "in_flight after the far drop");
     gap_cycle[0].delete();
     gap_cycle[0].push_back(0);
     pulse_event(0, "start");
