@@ -5,7 +5,7 @@ CSR_FORMAL_BUILD := $(BUILD)/formal/csr
 
 .PHONY: $(CSR_FORMAL_JOBS)
 
-# restart spacing and service, epoch, in-flight count, unbounded by 4-induction
+# restart spacing and service, epoch, in-flight count and gap flags, unbounded by 4-induction
 formal-csr-carrier:
 	mkdir -p $(CSR_FORMAL_BUILD)
 	cd $(IW_ROOT)/formal/csr && sby -f -d $(CSR_FORMAL_BUILD)/carrier csr_carrier.sby prove \

@@ -94,31 +94,66 @@ module iw_csr_carrier_prove
     cfg_q   <= cfg;
   end
 
-  // in-flight model, events balanced as the stream rules give them
-  logic [FlightW:0] flight_q;
+  // in-flight model, events balanced as the stream rules give them; the events of a restart clock
+  // belong to the symbols before the restart
+  logic [  FlightW:0] flight_q;
   logic [FlightW+1:0] flight_next;
-  logic decrements;
 
-  assign decrements = events_i.out_admit || events_i.out_drop || events_i.fft_drop_data;
   assign flight_next = (FlightW + 2)'(flight_q) + (FlightW + 2)'(events_i.data_start)
       - (FlightW + 2)'(events_i.out_admit) - (FlightW + 2)'(events_i.out_drop)
       - (FlightW + 2)'(events_i.fft_drop_data);
 
   assume property (@(posedge clk_i) !rst_ni || !flight_next[FlightW+1]);
   assume property (@(posedge clk_i) !rst_ni || (flight_next <= (FlightW + 2)'(2 ** FlightW - 1)));
-  assume property (@(posedge clk_i) !rst_ni || !restart || !(events_i.data_start || decrements));
+  assume property (@(posedge clk_i) !rst_ni || !(events_i.out_admit && events_i.out_drop));
+
+  // Gap flags by sequence number, head_q being the oldest symbol in flight. A transform drop flags
+  // the symbol that follows the older ones still in flight. The clamp at eight places is not
+  // modeled, so a drop sees fewer than eight older symbols.
+  localparam int unsigned SeqW = 4;
+  localparam int unsigned GapDepth = 8;
+
+  assume property (@(posedge clk_i) !rst_ni || !events_i.fft_drop_data || (flight_next < GapDepth));
+
+  logic [SeqW-1:0] head_q, head_d;
+  logic [2**SeqW-1:0] flag_q, flag_d;
+  logic gap_now;
+  logic leave;
+
+  assign leave = events_i.out_admit || events_i.out_drop;
+
+  always_comb begin
+    head_d = head_q + SeqW'(leave);
+    flag_d = flag_q;
+    if (events_i.fft_drop_data) begin
+      flag_d[head_d+SeqW'(flight_next)] = 1'b1;
+    end
+    gap_now = flag_d[head_d];
+    flag_d[head_d] = 1'b0;
+    if (restart) begin
+      flag_d = '0;
+    end
+  end
 
   logic gap_expected_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flight_q <= '0;
+      head_q <= '0;
+      flag_q <= '0;
       gap_expected_q <= 1'b0;
     end else begin
       flight_q <= restart ? '0 : flight_next[FlightW:0];
-      gap_expected_q <= (restart && (flight_q != '0)) || events_i.fft_drop_data;
+      head_q <= head_d;
+      flag_q <= flag_d;
+      gap_expected_q <= (restart && (flight_next != '0)) || gap_now;
     end
   end
+
+  // the flags seen from the head, and nothing flagged outside the eight places
+  logic [2**SeqW-1:0] flag_turned;
+  assign flag_turned = (flag_q >> head_q) | (flag_q << (2 ** SeqW - 32'(head_q)));
 
   logic started_run_q;
 
@@ -149,6 +184,8 @@ module iw_csr_carrier_prove
       !u_carrier.restart_pending_q || (wait_plus_holdoff <= (SinceW + 1)'(ClocksPerSymbol - 1)))
   `IW_PROVE(flight_match_p, (u_carrier.flight_q == flight_q[FlightW-1:0]) && !flight_q[FlightW])
   `IW_PROVE(gap_match_p, u_carrier.gap_set_q == gap_expected_q)
+  `IW_PROVE(marks_match_p, u_carrier.gap_mark_q == flag_turned[GapDepth-1:0])
+  `IW_PROVE(flags_in_reach_p, flag_turned[2**SeqW-1:GapDepth] == '0)
 
   `IW_ASSERT(restart_spacing_a, !restart || (since_q == Spacing))
   `IW_ASSERT(restart_served_a, wait_q <= Spacing)
