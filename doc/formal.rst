@@ -104,13 +104,15 @@ these counts, which makes the proof close at depth 4.
    * - flight_count_p
      - the in-flight register read at offset 0x38 equals the model count
    * - gap_set_p
-     - gap_set pulses one clock after a restart that found a non-zero count,
-       and after every fft_drop_data
+     - gap_set pulses one clock after a restart whose count, with the events
+       of its clock, is not zero, and one clock after the symbol that
+       follows a transform drop becomes the oldest in flight
 
-The in-flight model assumes that the events keep the count within 0 to 255
-and that no data_start, out_admit, out_drop or fft_drop_data arrives in the
-clock of a restart. The unit drops such an event, and the specification does
-not say which epoch it belongs to.
+The in-flight model assumes that the events keep the count within 0 to 255,
+that out_admit and out_drop never meet, and that a transform drop has fewer
+than eight older symbols in flight, because the model keeps its gap flags by
+sequence number and does not clamp them. Helper properties tie the unit's
+gap marks to those flags.
 
 Output admission and reservation
 --------------------------------
