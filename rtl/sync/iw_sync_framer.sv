@@ -417,9 +417,32 @@ module iw_sync_framer
     end
   end
 
-  `IW_ASSERT(
-      first_has_window_a,
-      !(derot_o.valid && derot_o.tag.first) || (derot_o.tag.kind != SymS) || (derot_o.tag.frame != '0))
+  // frame counter wrapped since the detection, so an s window of frame 0 is legal again
+  logic [NumCarriers-1:0] wrapped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wrapped_q <= '0;
+    end else begin
+      if (row_framing && new_frame && (frame_q[rc] == '1)) begin
+        wrapped_q[rc] <= 1'b1;
+      end
+      if (detect_take) begin
+        wrapped_q[rc] <= 1'b0;
+      end
+      for (int c = 0; c < NumCarriers; c++) begin
+        if (restart_i[c]) begin
+          wrapped_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  logic s_frame_ok;
+  assign s_frame_ok = (derot_o.tag.frame != '0) || wrapped_q[derot_o.tag.carrier];
+
+  `IW_ASSERT(first_has_window_a,
+             !(derot_o.valid && derot_o.tag.first) || (derot_o.tag.kind != SymS) || s_frame_ok)
   `IW_ASSERT(result_not_lost_a, !(search_i.valid && result_q.valid && !result_take))
   `IW_ASSERT_KNOWN(state_known_a, state_q[rc])
 
