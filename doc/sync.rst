@@ -560,4 +560,10 @@ part, the integer offset check passes and the total offset
 
 The frequency loop, the timing loop with data measurements and the window
 steps after a detection are not run in closed loop at the unit level. They
-are exercised by the top-level tests, whose results are in the README.
+are exercised by the top-level tests, whose results are in the README. One
+carrier at +50 and at -50 ppm with 30 dB SNR runs for 100 frames in
+``make test-top-sco-100`` and for 1,000 frames in ``make test-top-sco-long``,
+which is outside CI for its run time. Both print the EVM and the drift of the
+output timing per block of 100 frames and fail on a lost symbol or a loss of
+lock. ``make test-top-sco-floor`` compares the noiseless offset cases with
+the ideal receiver.
