@@ -72,7 +72,8 @@ sample later turns bin k by k/1,024 of a turn.
 tag.win_offset follows the changes of tau that the framer knows of, in
 samples with 8 fraction bits, modulo 256 samples. A window step that moves
 the window s samples later adds s to it (a slip is a step of one sample, and
-larger steps occur only after R corrects the timing of a new detection), and
+larger steps occur only after a new detection, before its first data symbol
+and when R corrects its timing), and
 between steps it follows the timing loop's estimate of the sampling drift. A correction of the timing
 estimate from R does not enter it, because such a correction changes the
 estimate and not the window. Only differences between two symbols of one
