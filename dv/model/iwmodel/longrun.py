@@ -107,9 +107,17 @@ def report(case, folder, block):
     # window steps of the acquisition, and the last frame's jobs run without the next frame's
     # reference job ahead of them, so both are left out of the timing.
     stats = {}
+    frame = None
     for sym in symbols:
-        frame, err = check.best_frame(sym, seg)
+        # the tag's frame counter wraps at 256, so the frame is followed from the first symbol
         if frame is None:
+            frame, _ = check.best_frame(sym, seg)
+            if frame is None:
+                continue
+        else:
+            frame += (sym.frame - last_tag) % 256
+        last_tag = sym.frame
+        if frame >= len(seg["values"]) or sym.index >= seg["n_data"]:
             continue
         data = ~seg["pilot"][sym.index]
         ref = seg["values"][frame, sym.index]
