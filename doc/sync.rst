@@ -462,9 +462,9 @@ Sampling clock offset
 ~~~~~~~~~~~~~~~~~~~~~
 
 A sampling clock offset of eps moves the signal by 1,152 eps samples per
-symbol (0.0576 at 50 ppm), and the window follows it by single slips. The
-loop's rho converges over about 2^time_ki_shift symbols, and until it has,
-win_offset misses part of the drift between two symbols. The interpolation
+symbol (0.0576 at 50 ppm), and the window follows it by single slips. With
+time_ki_shift of 6, rho takes about 100 data symbols to converge, and until
+it has, win_offset misses part of the drift between two symbols. The interpolation
 of iw_chest therefore turns pilots by its tracked offset, which adds the
 measured delay changes to the window offset differences (channel estimator
 chapter), and the loop only decides where the window lies. Without the
