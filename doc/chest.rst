@@ -305,8 +305,8 @@ Each pilot from symbol n' is turned to symbol n by
 
 in 2^-16 turn with T in 8-fraction-bit samples and k_g = 3 g - 383, which
 undoes the common phase, the slips and the measured drift between the two
-symbols. The reference entry uses T of R. The grid value is G(g) = (1 - w) P_e e^(j 2 pi theta_e) +
-w P_l e^(j 2 pi theta_l).
+symbols. The reference entry uses T of R. The grid value is
+G(g) = (1 - w) P_e e^(j 2 pi theta_e) + w P_l e^(j 2 pi theta_l).
 
 Frequency interpolation
 ~~~~~~~~~~~~~~~~~~~~~~~

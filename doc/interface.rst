@@ -478,9 +478,9 @@ an out_admit or out_drop event, and the gap flag belongs to the symbol that
 follows the dropped one. The gap_set pulse is therefore sent one clock after
 the event by which the last of those older symbols leaves, or one clock after
 the drop when none is in flight. Up to eight such pending flags are kept per
-carrier by their place in the in-flight order, and a flag whose place is
-eight or more symbols behind the oldest is kept at the eighth. A restart
-clears the pending flags.
+carrier by their place in the in-flight order. A flag whose place is eight or
+more symbols behind the oldest is kept at the eighth place, so it then lands
+on an older symbol. A restart clears the pending flags.
 
 Interrupts
 ~~~~~~~~~~
