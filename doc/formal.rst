@@ -212,13 +212,16 @@ restart_pending_q, flight_q and gap_set_q of the unit by name.
    * - flight_count_p
      - the in-flight register read at offset 0x38 equals the model count
    * - gap_set_p
-     - gap_set pulses one clock after a restart that found a non-zero count,
-       and after every fft_drop_data
+     - gap_set pulses one clock after a restart whose count, with the events
+       of its clock, is not zero, and one clock after the symbol that
+       follows a transform drop becomes the oldest in flight
 
 The harness withholds the counted events (data_start, out_admit, out_drop and
 fft_drop_data) of a clock in which they would take the model count out of 0
-to 255 or which is a restart clock. The unit drops events of a restart clock,
-and the specification does not say which epoch they belong to.
+to 255, admit and drop at once, or drop a transform behind eight or more
+older symbols in flight, because the model keeps its gap flags by sequence
+number and does not clamp them. Helper properties tie the unit's gap marks to
+those flags.
 
 Output admission and reservation
 --------------------------------

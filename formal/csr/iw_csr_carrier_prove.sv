@@ -96,21 +96,24 @@ module iw_csr_carrier_prove
     cfg_q   <= cfg;
   end
 
-  // in-flight model, events balanced as the stream rules give them
-  logic [FlightW:0] flight_q;
-  logic [FlightW+1:0] flight_next;
-  logic decrements;
+  // in-flight model, events balanced as the stream rules give them; the events of a restart clock
+  // belong to the symbols before the restart
+  localparam int unsigned SeqW = 4;
+  localparam int unsigned GapDepth = 8;
 
+  logic [  FlightW:0] flight_q;
+  logic [FlightW+1:0] flight_next;
   logic [FlightW+1:0] flight_try;
   logic events_ok;
 
-  // events that would leave 0 to 255 or fall in a restart clock are withheld
+  // Events that would leave 0 to 255, admit and drop one symbol at once, or drop a transform
+  // behind eight older symbols are withheld. The clamp at eight places is not modeled.
   assign flight_try = (FlightW + 2)'(flight_q) + (FlightW + 2)'(events_i.data_start)
       - (FlightW + 2)'(events_i.out_admit) - (FlightW + 2)'(events_i.out_drop)
       - (FlightW + 2)'(events_i.fft_drop_data);
-  assign decrements = events_i.out_admit || events_i.out_drop || events_i.fft_drop_data;
   assign events_ok = !flight_try[FlightW+1] && (flight_try <= (FlightW + 2)'(2 ** FlightW - 1))
-      && !(restart && (events_i.data_start || decrements));
+      && !(events_i.out_admit && events_i.out_drop)
+      && (!events_i.fft_drop_data || (flight_try < GapDepth));
 
   always_comb begin
     events = events_i;
@@ -124,17 +127,47 @@ module iw_csr_carrier_prove
 
   assign flight_next = events_ok ? flight_try : (FlightW + 2)'(flight_q);
 
+  // Gap flags by sequence number, head_q being the oldest symbol in flight. A transform drop flags
+  // the symbol that follows the older ones still in flight.
+  logic [SeqW-1:0] head_q, head_d;
+  logic [2**SeqW-1:0] flag_q, flag_d;
+  logic gap_now;
+  logic leave;
+
+  assign leave = events.out_admit || events.out_drop;
+
+  always_comb begin
+    head_d = head_q + SeqW'(leave);
+    flag_d = flag_q;
+    if (events.fft_drop_data) begin
+      flag_d[head_d+SeqW'(flight_next)] = 1'b1;
+    end
+    gap_now = flag_d[head_d];
+    flag_d[head_d] = 1'b0;
+    if (restart) begin
+      flag_d = '0;
+    end
+  end
+
   logic gap_expected_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flight_q <= '0;
+      head_q <= '0;
+      flag_q <= '0;
       gap_expected_q <= 1'b0;
     end else begin
       flight_q <= restart ? '0 : flight_next[FlightW:0];
-      gap_expected_q <= (restart && (flight_q != '0)) || events.fft_drop_data;
+      head_q <= head_d;
+      flag_q <= flag_d;
+      gap_expected_q <= (restart && (flight_next != '0)) || gap_now;
     end
   end
+
+  // the flags seen from the head, and nothing flagged outside the eight places
+  logic [2**SeqW-1:0] flag_turned;
+  assign flag_turned = (flag_q >> head_q) | (flag_q << (2 ** SeqW - 32'(head_q)));
 
   logic started_run_q;
 
@@ -165,6 +198,8 @@ module iw_csr_carrier_prove
       !u_carrier.restart_pending_q || (wait_plus_holdoff <= (SinceW + 1)'(ClocksPerSymbol - 1)))
   `IW_PROVE(flight_match_p, (u_carrier.flight_q == flight_q[FlightW-1:0]) && !flight_q[FlightW])
   `IW_PROVE(gap_match_p, u_carrier.gap_set_q == gap_expected_q)
+  `IW_PROVE(marks_match_p, u_carrier.gap_mark_q == flag_turned[GapDepth-1:0])
+  `IW_PROVE(flags_in_reach_p, flag_turned[2**SeqW-1:GapDepth] == '0)
 
   `IW_CHECK(restart_spacing_a, restart |-> (since_q == Spacing))
   `IW_CHECK(restart_served_a, wait_q <= Spacing)
