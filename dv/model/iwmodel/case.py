@@ -3,6 +3,8 @@ import math
 
 from . import waveform as wf
 
+PLAN_SETTLE_CLOCKS = 1024
+
 CLOCKS_PER_SYMBOL = 4 * wf.SYM_LEN
 
 # register defaults used when a case leaves a field out
@@ -45,6 +47,9 @@ def load(path, frames=None):
     for carrier in case["carriers"]:
         for key, value in {**DEFAULT_CARRIER, **DEFAULT_CFG}.items():
             carrier.setdefault(key, value)
+        resolve_centre(carrier)
+        if carrier.get("retune"):
+            resolve_centre(carrier["retune"])
         if carrier["channel"] == "two_ray":
             carrier["channel"] = TWO_RAY
         if carrier["id"] in ids or not 0 <= carrier["id"] <= 3:
@@ -59,18 +64,72 @@ def load(path, frames=None):
     return case
 
 
+def resolve_centre(carrier):
+    """A centre given by name is one of the planner corner centres."""
+    if isinstance(carrier.get("center_hz"), str):
+        from . import edges
+        carrier["center_name"] = carrier["center_hz"]
+        carrier["center_hz"] = edges.word_to_hz(edges.named_centre(carrier["center_hz"]))
+
+
 def segments(carrier):
-    """Transmitted signals a carrier is tuned to, in order."""
+    """Transmitted signals a carrier is tuned to, in order.
+
+    A restart applies the same configuration again, so its segment carries on with the
+    signal of the one before it (same_signal).
+    """
     segs = [dict(carrier, clock_from=0, clock_to=None)]
     retune = carrier.get("retune")
+    restart = carrier.get("restart")
+    if retune and restart:
+        raise ValueError(f"carrier {carrier['id']} has both a retune and a restart")
     if retune:
         segs[0]["clock_to"] = retune["clock"]
         segs.append(dict(retune, id=carrier["id"], clock_from=retune["clock"], clock_to=None))
+    if restart:
+        segs[0]["clock_to"] = restart["clock"]
+        segs.append(dict(carrier, clock_from=restart["clock"], clock_to=None, same_signal=True))
     return segs
+
+
+def seg_frames(case, seg):
+    return int(seg.get("n_frames", case["n_frames"]))
 
 
 def frame_samples(seg):
     return wf.frame_len(seg["n_data"]) * wf.OVERSAMPLE * (1 + seg["sco_ppm"] * 1e-6)
+
+
+def symbol_samples(seg):
+    return wf.SYM_LEN * wf.OVERSAMPLE * (1 + seg["sco_ppm"] * 1e-6)
+
+
+def transmission_end_clock(case, seg):
+    return (seg["start_sample"] + seg_frames(case, seg) * frame_samples(seg)) / 4
+
+
+def frames_detected_range(case, segs):
+    """Fewest and most frame_detected events of a carrier over its segments.
+
+    A frame counts for sure when its S ends inside the time the carrier is tuned to its
+    signal, with the plan settled, and may count when it is within one symbol of either end.
+    """
+    low = high = 0
+    signal_segs = [s for s in segs if not s.get("same_signal")]
+    for seg in segs:
+        source = seg if not seg.get("same_signal") else signal_segs[-1]
+        begin = seg["clock_from"] + PLAN_SETTLE_CLOCKS
+        end = seg["clock_to"]
+        sym = symbol_samples(source) / 4
+        for frame in range(seg_frames(case, source)):
+            s_start = (source["start_sample"] + frame * frame_samples(source)) / 4
+            s_end = s_start + sym
+            if s_start >= begin and (end is None or s_end + sym <= end):
+                low += 1
+                high += 1
+            elif s_start >= begin - sym and (end is None or s_end <= end + sym):
+                high += 1
+    return low, high
 
 
 def n_clocks(case):
@@ -80,7 +139,7 @@ def n_clocks(case):
     for carrier in case["carriers"]:
         for seg in segments(carrier):
             if seg["enable"]:
-                end = max(end, seg["start_sample"] + case["n_frames"] * frame_samples(seg))
+                end = max(end, seg["start_sample"] + seg_frames(case, seg) * frame_samples(seg))
     return int(math.ceil(end / 4)) + case["tail_symbols"] * CLOCKS_PER_SYMBOL
 
 

@@ -98,7 +98,8 @@ def split_symbols(rows):
             symbols.append(Symbol(rows[start:n + 1]))
             start = n + 1
     if start < len(rows):
-        symbols.append(Symbol(rows[start:]))
+        # the run ends while the last symbol streams, so its tail is never seen
+        print(f"MEASURED transfers_of_symbol_cut_by_end_of_run {len(rows) - start}")
     return symbols
 
 
@@ -134,6 +135,10 @@ def best_frame(symbol, seg):
     return frame, errors[frame]
 
 
+def seg_noiseless(seg):
+    return seg.get("snr_db") is None and not seg.get("sco_ppm")
+
+
 def symbol_end_clock(seg, frame, index, sco_ppm):
     length = wf.SYM_LEN * wf.OVERSAMPLE * (1 + sco_ppm * 1e-6)
     return (seg["frame_start"][frame] + (index + 3) * length) / 4
@@ -149,6 +154,8 @@ class CarrierResult:
         self.skips = []
         self.gaps = 0
         self.beyond = 0
+        self.symbol_evm = []
+        self.switch_gaps = []
 
 
 def check_carrier(cid, symbols, segs, sco_ppm, clocks):
@@ -182,6 +189,7 @@ def check_carrier(cid, symbols, segs, sco_ppm, clocks):
                 seg = nxt
                 pos = None
                 expected_pos = None
+                res.switch_gaps.append((sym.cycle, sym.gap))
 
         if pos is None:
             frame, err = best_frame(sym, seg)
@@ -231,8 +239,12 @@ def check_carrier(cid, symbols, segs, sco_ppm, clocks):
             res.failures.append(f"pilot flags wrong at cycle {sym.cycle}")
         ref = seg["values"][frame, index]
         data = ~seg["pilot"][index]
-        res.err += np.sum(np.abs(sym.values[data] - ref[data]) ** 2)
-        res.ref += np.sum(np.abs(ref[data]) ** 2)
+        err = np.sum(np.abs(sym.values[data] - ref[data]) ** 2)
+        power = np.sum(np.abs(ref[data]) ** 2)
+        res.err += err
+        res.ref += power
+        res.symbol_evm.append((10 * np.log10(max(err, 1e-30) / power), sym.frame, sym.index,
+                               sym.cycle))
 
     # symbols of the last signal that should have left before the end
     if pos is not None and seg_index == len(segs) - 1:
@@ -253,6 +265,48 @@ def check_carrier(cid, symbols, segs, sco_ppm, clocks):
     return res
 
 
+SNAPSHOT_FIELDS = ("frames", "delivered", "out_drop", "fft_drop", "discard", "slip", "lock_loss",
+                   "rsearch_fail", "in_flight")
+
+
+def read_snapshots(path):
+    snapshots = {}
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            parts = line.split()
+            if not parts:
+                continue
+            if len(parts) != 2 + len(SNAPSHOT_FIELDS):
+                raise ValueError(f"{path}:{number}: cannot parse '{line.strip()}'")
+            values = [int(v) for v in parts]
+            snapshots[values[0]] = dict(zip(SNAPSHOT_FIELDS, values[2:]), cycle=values[1])
+    return snapshots
+
+
+def check_snapshot(cid, snap, expected, carrier, targets):
+    """Counters once the carrier's transmission has ended, against the model's counts."""
+    failures = []
+    print(f"MEASURED counters_at_end_of_transmission carrier {cid} " +
+          " ".join(f"{key} {snap[key]}" for key in SNAPSHOT_FIELDS))
+    low = int(expected[f"c{cid}_frames_low"])
+    high = int(expected[f"c{cid}_frames_high"])
+    if not low <= snap["frames"] <= high:
+        failures.append(f"CNT_FRAMES {snap['frames']}, model {low} to {high}")
+    for key in ("fft_drop", "lock_loss", "rsearch_fail"):
+        if snap[key]:
+            failures.append(f"CNT_{key.upper()} {snap[key]}, model 0")
+    slips = float(expected[f"c{cid}_slips"])
+    tolerance = int(expected[f"c{cid}_slip_tolerance"])
+    if abs(snap["slip"] - slips) > tolerance:
+        failures.append(f"CNT_SLIP {snap['slip']}, model {slips:.2f} within {tolerance}")
+    if not carrier.get("retune") and not carrier.get("restart") and snap["discard"]:
+        failures.append(f"CNT_DISCARD {snap['discard']} without a restart")
+    if not targets.get("drops_expected") and targets.get("lost_symbols_max", None) == 0 \
+            and snap["out_drop"]:
+        failures.append(f"CNT_OUT_DROP {snap['out_drop']} within the specified stall pattern")
+    return failures
+
+
 def count_between(a, b, n_data):
     return (b[0] * n_data + b[1]) - (a[0] * n_data + a[1])
 
@@ -268,11 +322,15 @@ def main(argv=None):
         case = cases.load(args.case)
         rows = read_axis(os.path.join(args.dir, "axis.txt"))
         counters = read_counters(os.path.join(args.dir, "counters.txt"))
+        snapshot_path = os.path.join(args.dir, "snapshot_counters.txt")
+        snapshots = read_snapshots(snapshot_path) if os.path.exists(snapshot_path) else {}
     except (OSError, ValueError, KeyError) as exc:
         print(f"RESULT check FAIL cannot read inputs: {exc}")
         return 1
-    targets = case["targets"]
+    case_targets = case["targets"]
     clocks = int(expected["clocks"])
+    worst = None
+    totals = {"carriers": 0, "lost": 0, "evm": -np.inf}
     symbols = split_symbols(rows)
     by_carrier = {}
     for sym in symbols:
@@ -284,6 +342,7 @@ def main(argv=None):
             ok = False
     for carrier in case["carriers"]:
         cid = carrier["id"]
+        targets = {**case_targets, **carrier.get("targets", {})}
         segs = load_segments(expected, cid)
         if not segs:
             continue
@@ -298,13 +357,41 @@ def main(argv=None):
         print(f"MEASURED symbols_after_transmission carrier {cid} {res.beyond}")
         print(f"MEASURED drop_counters carrier {cid} {drops}")
         print(f"MEASURED evm_db carrier {cid} {evm:.2f}")
+        totals["carriers"] += 1
+        totals["lost"] += res.lost
+        totals["evm"] = max(totals["evm"], evm)
         failures = list(res.failures)
         if "evm_db_max" in targets and not evm <= targets["evm_db_max"]:
             failures.append(f"EVM {evm:.2f} dB above {targets['evm_db_max']} dB")
+
+        # every data symbol meets the noiseless target where nothing but the design limits it
+        if res.symbol_evm:
+            sym_evm, frame, index, cycle = max(res.symbol_evm)
+            print(f"MEASURED worst_symbol_evm_db carrier {cid} {sym_evm:.2f} "
+                  f"(frame {frame}, data index {index}, cycle {cycle})")
+            if worst is None or sym_evm > worst[0]:
+                worst = (sym_evm, cid, frame, index)
+            noiseless = all(seg_noiseless(s) for s in [carrier] + [carrier.get("retune") or {}])
+            if "evm_db_max" in targets and noiseless and not sym_evm <= targets["evm_db_max"]:
+                failed = [e for e in res.symbol_evm if e[0] > targets["evm_db_max"]]
+                failures.append(f"{len(failed)} data symbols above {targets['evm_db_max']} dB, "
+                                f"worst {sym_evm:.2f} dB at frame {frame} data index {index}")
+
+        if cid in snapshots:
+            failures += check_snapshot(cid, snapshots[cid], expected, carrier, targets)
+        elif f"c{cid}_snapshot_clock" in expected:
+            failures.append("no counter snapshot in snapshot_counters.txt")
+        for cycle, gap in res.switch_gaps:
+            discard = snapshots.get(cid, {}).get("discard")
+            if carrier.get("restart") and discard is not None and bool(gap) != (discard > 0):
+                failures.append(f"first symbol after the restart (cycle {cycle}) has gap {int(gap)} "
+                                f"with CNT_DISCARD {discard}")
         key = f"c{cid}_float_evm_db"
         if "float_margin_db" in targets:
             if key not in expected:
                 failures.append("no double-precision reference EVM in expected.npz")
+            elif not np.isfinite(float(expected[key])):
+                failures.append("the double-precision receiver delivered no symbol to compare with")
             else:
                 ref = float(expected[key])
                 print(f"MEASURED evm_vs_float_db carrier {cid} {evm - ref:.2f}")
@@ -333,7 +420,16 @@ def main(argv=None):
                      for c in case["carriers"] if c["enable"])
         print(f"MEASURED delivered_data_re_rate {len(rows) / span / 1e6:.2f} M RE/s over {span * 1e3:.2f} ms")
         print(f"MEASURED grid_re_rate_from_frame_counters {frames * 768 / span / 1e6:.2f} M RE/s")
-    if targets.get("drops_expected") and not any(
+    if totals["carriers"]:
+        limit = case_targets.get("lost_symbols_max")
+        print(f"MEASURED lost_symbols_total {totals['lost']}"
+              + ("" if limit is None else f" (target {limit})"))
+        print(f"MEASURED evm_db_worst_carrier {totals['evm']:.2f}"
+              + ("" if "evm_db_max" not in case_targets else f" (target {case_targets['evm_db_max']})"))
+    if worst is not None:
+        print(f"MEASURED worst_symbol_evm_db {worst[0]:.2f} carrier {worst[1]} frame {worst[2]} "
+              f"data index {worst[3]}")
+    if case_targets.get("drops_expected") and not any(
             carrier_counter(counters, c["id"], ("drop",)) for c in case["carriers"]):
         print("RESULT drops FAIL: overflow case produced no drop")
         ok = False

@@ -7,6 +7,7 @@ Files in the output folder:
   events.txt    clock followed by the carriers.txt fields, one line per retune;
                 the clock is the adc.hex line at which the new setting is applied
   stall.txt     mode period stalled seed
+  snapshot.txt  clock carrier, one line per carrier: counters read once its transmission ended
   expected.npz  transmitted values for the checker
 """
 import argparse
@@ -19,18 +20,22 @@ import numpy as np
 from . import case as cases
 from . import waveform as wf
 
+# slips per acquisition beyond the model's count, from the detection's timing error
+SLIP_TOLERANCE = 2
+
 
 def segment_signal(case, seg, index, n_samples):
     seed = case["seed"]
     cid = seg["id"]
     rng = np.random.default_rng([seed, cid, index, 0])
-    bb, values, masks = wf.build_frames(case["n_frames"], seg["n_data"], seg["modulation"], rng)
+    n_frames = cases.seg_frames(case, seg)
+    bb, values, masks = wf.build_frames(n_frames, seg["n_data"], seg["modulation"], rng)
     bb = wf.apply_channel(bb, seg["channel"])
     noise_rng = np.random.default_rng([seed, cid, index, 1])
     x = wf.place(bb, seg["start_sample"], n_samples, seg["center_hz"],
                  seg["cfo_spacings"] * wf.SPACING, seg["sco_ppm"], seg["level_dbfs"],
                  seg["snr_db"], noise_rng)
-    starts = seg["start_sample"] + np.arange(case["n_frames"]) * cases.frame_samples(seg)
+    starts = seg["start_sample"] + np.arange(n_frames) * cases.frame_samples(seg)
     return x, values, masks, starts
 
 
@@ -40,22 +45,77 @@ def build(case):
     total = np.zeros(n_samples)
     expected = {"clocks": np.int64(clocks), "case": np.array(json.dumps(case))}
     for carrier in case["carriers"]:
+        previous = None
         for index, seg in enumerate(cases.segments(carrier)):
             prefix = f"c{carrier['id']}s{index}_"
             expected[prefix + "clock_from"] = np.int64(seg["clock_from"])
             expected[prefix + "clock_to"] = np.int64(-1 if seg["clock_to"] is None else seg["clock_to"])
             expected[prefix + "n_data"] = np.int64(seg["n_data"])
             expected[prefix + "enable"] = np.int64(seg["enable"])
+            expected[prefix + "same_signal"] = np.int64(bool(seg.get("same_signal")))
             if not seg["enable"]:
                 continue
-            x, values, masks, starts = segment_signal(case, seg, index, n_samples)
-            total += x
+            if seg.get("same_signal"):
+                values, masks, starts = previous
+            else:
+                x, values, masks, starts = segment_signal(case, seg, index, n_samples)
+                total += x
+                previous = (values, masks, starts)
             expected[prefix + "values"] = values
             expected[prefix + "pilot"] = masks
             expected[prefix + "frame_start"] = starts
+        add_counter_expectations(case, carrier, expected)
     samples, clipped = wf.adc(total)
     expected["adc_clipped"] = np.int64(clipped)
     return samples, expected
+
+
+def add_counter_expectations(case, carrier, expected):
+    """Counter values a carrier must show once its last transmission has ended."""
+    segs = [seg for seg in cases.segments(carrier) if seg["enable"]]
+    if not segs:
+        return
+    cid = carrier["id"]
+    last = segs[-1] if not segs[-1].get("same_signal") else segs[0]
+    snapshot = cases.transmission_end_clock(case, last) + cases.CLOCKS_PER_SYMBOL / 2
+    for retune in (carrier.get("retune"), carrier.get("restart")):
+        if retune and abs(snapshot - retune["clock"]) < 200:
+            snapshot = retune["clock"] + 200
+    low, high = cases.frames_detected_range(case, segs)
+    slips = 0.0
+    for seg in segs:
+        source = seg if not seg.get("same_signal") else segs[0]
+        begin = max(seg["clock_from"], source["start_sample"] / 4)
+        end = snapshot if seg["clock_to"] is None else seg["clock_to"]
+        slips += abs(source["sco_ppm"]) * 1e-6 * max(0.0, end - begin) * 4 / wf.OVERSAMPLE
+        slips += abs(channel_delay(source["channel"]))
+    expected[f"c{cid}_snapshot_clock"] = np.int64(int(snapshot))
+    expected[f"c{cid}_frames_low"] = np.int64(low)
+    expected[f"c{cid}_frames_high"] = np.int64(high)
+    expected[f"c{cid}_slips"] = np.float64(slips)
+    expected[f"c{cid}_slip_tolerance"] = np.int64(SLIP_TOLERANCE * len(segs))
+
+
+def channel_delay(taps):
+    """Window delay in samples that the R measurement reads from a static channel.
+
+    The timing loop moves the window by it in slips after every acquisition, so it adds
+    to the slips that the sampling clock offset causes.
+    """
+    if not taps:
+        return 0.0
+    k = np.arange(wf.NUM_V) - wf.DC
+    response = sum(complex(t[1], t[2]) * np.exp(-2j * np.pi * k * t[0] / wf.FFT_N) for t in taps)
+    lag = 3
+    product = np.sum(response[lag:] * np.conj(response[:-lag]))
+    return -np.angle(product) / (2 * np.pi * lag / wf.FFT_N)
+
+
+def write_snapshots(path, expected):
+    lines = sorted((int(expected[f"c{cid}_snapshot_clock"]), cid)
+                   for cid in range(4) if f"c{cid}_snapshot_clock" in expected)
+    with open(path, "w", encoding="ascii") as handle:
+        handle.write("".join(f"{clock} {cid}\n" for clock, cid in lines))
 
 
 def write_hex(path, samples):
@@ -100,13 +160,15 @@ def main(argv=None):
     case["name"] = os.path.splitext(os.path.basename(args.case))[0]
     os.makedirs(args.out, exist_ok=True)
     samples, expected = build(case)
-    if "float_margin_db" in case["targets"]:
+    if "float_margin_db" in case["targets"] or any(
+            "float_margin_db" in c.get("targets", {}) for c in case["carriers"]):
         from . import float_rx
         for cid, evm in float_rx.reference_evm(samples, case, expected).items():
             expected[f"c{cid}_float_evm_db"] = np.float64(evm)
             print(f"MEASURED float_evm_db carrier {cid} {evm:.2f}")
     write_hex(os.path.join(args.out, "adc.hex"), samples)
     write_config(args.out, case)
+    write_snapshots(os.path.join(args.out, "snapshot.txt"), expected)
     np.savez_compressed(os.path.join(args.out, "expected.npz"), **expected)
     rms = np.sqrt(np.mean(samples.astype(float) ** 2))
     print(f"MEASURED adc_rms_dbfs {20 * np.log10(rms * np.sqrt(2) / wf.ADC_FULL):.2f}")
