@@ -95,6 +95,13 @@ module iw_top_tb;
   logic [NumCarriers-1:0] tb_restart = '0;
   event_t events[$];
 
+  typedef struct {
+    longint clock;
+    int carrier;
+  } snapshot_t;
+
+  snapshot_t snapshots[$];
+
   function automatic void fail(input string text);
     errors++;
     if (errors <= 50) $display("ERROR %0t %s", $time, text);
@@ -420,6 +427,19 @@ module iw_top_tb;
       $fclose(fd);
     end
 
+    fd = $fopen({dir, "/snapshot.txt"}, "r");
+    if (fd != 0) begin
+      forever begin
+        snapshot_t item;
+        count = $fscanf(fd, "%d %d\n", item.clock, item.carrier);
+        if (count <= 0) break;
+        if (count != 2 || item.carrier < 0 || item.carrier >= int'(NumCarriers))
+          $fatal(1, "snapshot.txt line %0d unreadable", snapshots.size());
+        snapshots.push_back(item);
+      end
+      $fclose(fd);
+    end
+
     fd = $fopen({dir, "/stall.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/stall.txt", dir);
     if ($fscanf(fd, "%s %d %d %d", mode, period, stalled, seed) != 4)
@@ -526,19 +546,51 @@ module iw_top_tb;
     adc_run = 1'b1;
   endtask
 
-  // retunes at the adc.hex line given by the case
-  task automatic run_events();
-    foreach (events[k]) begin
-      wait_cycle(events[k].clock - 32);
-      write_shadow(events[k].carrier, events[k].cfg);
-      wait_cycle(events[k].clock - 3);
-      if (adc_done)
-        fail($sformatf("retune at clock %0d after the end of adc.hex", events[k].clock));
-      $display("retune of carrier %0d at clock %0d", events[k].carrier, cycle);
-      apply_carrier(events[k].carrier);
-      n_data[events[k].carrier] = events[k].cfg.n_data;
-      cfg[events[k].carrier] = events[k].cfg;
+  // retunes at the adc.hex line given by the case, and counter snapshots in between
+  int snapshot_fd = 0;
+
+  task automatic retune(input event_t item);
+    wait_cycle(item.clock - 32);
+    write_shadow(item.carrier, item.cfg);
+    wait_cycle(item.clock - 3);
+    if (adc_done) fail($sformatf("retune at clock %0d after the end of adc.hex", item.clock));
+    $display("retune of carrier %0d at clock %0d", item.carrier, cycle);
+    apply_carrier(item.carrier);
+    n_data[item.carrier] = item.cfg.n_data;
+    cfg[item.carrier] = item.cfg;
+  endtask
+
+  task automatic take_snapshot(input snapshot_t item);
+    logic [31:0] value;
+    wait_cycle(item.clock);
+    if (adc_done) fail($sformatf("counter snapshot at clock %0d after the end of adc.hex", item.clock));
+    $fwrite(snapshot_fd, "%0d %0d", item.carrier, cycle);
+    for (int n = 0; n < 8; n++) begin
+      read_counter(item.carrier, n, value);
+      $fwrite(snapshot_fd, " %0d", value);
     end
+    apb_read(carrier_addr(item.carrier, iw_regs_pkg::OffInFlight), value);
+    $fwrite(snapshot_fd, " %0d\n", value);
+  endtask
+
+  task automatic run_events();
+    int next_event = 0;
+    int next_snapshot = 0;
+    if (snapshots.size() != 0) begin
+      snapshot_fd = $fopen({dir, "/snapshot_counters.txt"}, "w");
+      if (snapshot_fd == 0) $fatal(1, "cannot write %s/snapshot_counters.txt", dir);
+    end
+    while (next_event < events.size() || next_snapshot < snapshots.size()) begin
+      if (next_snapshot < snapshots.size() && (next_event == events.size() ||
+          snapshots[next_snapshot].clock < events[next_event].clock - 32)) begin
+        take_snapshot(snapshots[next_snapshot]);
+        next_snapshot++;
+      end else begin
+        retune(events[next_event]);
+        next_event++;
+      end
+    end
+    if (snapshot_fd != 0) $fclose(snapshot_fd);
   endtask
 
   task automatic wait_end();
@@ -779,7 +831,17 @@ module iw_top_tb;
     wait_clocks(6);
     release_reset();
     sink_hold = 1'b0;
-    wait_reset_done();
+
+    // write and read in the first cycle after the reset in mid-traffic, adc input running
+    apb_write(freq_addr, 32'h5a3c_f069);
+    $display("MEASURED apb_waits_first_write_mid_traffic %0d", apb_last_waits);
+    if (apb_last_waits != 1)
+      fail($sformatf(
+           "first write after the reset in mid-traffic took %0d wait states, expected 1",
+           apb_last_waits
+           ));
+    apb_check(freq_addr, 32'h5a3c_f069, '1, "write in the first cycle after the reset in mid-traffic");
+    if (tvalid !== 1'b0) fail("tvalid high right after the reset in mid-traffic");
     foreach (delivered_base[c]) delivered_base[c] = longint'(u_check.symbols[c]);
     symbols_start = u_check.symbols.sum();
     configure_all();
@@ -788,6 +850,203 @@ module iw_top_tb;
     if (u_check.symbols.sum() == symbols_start)
       fail("no symbol delivered after the reset in mid-traffic");
     read_back(1'b0);
+  endtask
+
+  // restart in the clock of a data_start or an out_admit event of the carrier
+  // clocks counts rising edges; a transfer started with clocks at n - 2 completes at edge n, and
+  // a read completing there shows the state after edge n - 1
+  task automatic read_at(input longint at_clock, input logic [ApbAddrW-1:0] addr,
+                         output logic [31:0] value);
+    #(DriveSkew);
+    if (clocks > at_clock - 2) fail($sformatf("read for edge %0d requested at %0d", at_clock, clocks));
+    while (clocks < at_clock - 2) begin
+      @(posedge clk_i);
+      #(DriveSkew);
+    end
+    apb_read(addr, value);
+    if (clocks != at_clock) fail($sformatf("read meant for edge %0d completed at %0d", at_clock, clocks));
+  endtask
+
+  task automatic write_at(input longint at_clock, input logic [ApbAddrW-1:0] addr,
+                          input logic [31:0] value);
+    #(DriveSkew);
+    if (clocks > at_clock - 2) fail($sformatf("write for edge %0d requested at %0d", at_clock, clocks));
+    while (clocks < at_clock - 2) begin
+      @(posedge clk_i);
+      #(DriveSkew);
+    end
+    apb_write(addr, value);
+    if (clocks != at_clock) fail($sformatf("write meant for edge %0d completed at %0d", at_clock, clocks));
+  endtask
+
+  // finds the clock of a step of IN_FLIGHT in the given direction by polling it, then the same
+  // clock one frame later, where the symbol period repeats exactly on a carrier without offsets
+  task automatic find_event(input int carrier, input int step, input longint frame_clocks,
+                            output longint event_clock);
+    logic [ApbAddrW-1:0] addr;
+    logic [31:0] previous;
+    logic [31:0] value;
+    logic [31:0] value_early;
+    logic [31:0] value_late;
+    longint at_clock;
+    longint found;
+
+    addr = carrier_addr(carrier, iw_regs_pkg::OffInFlight);
+    event_clock = -1;
+    found = -1;
+    at_clock = clocks + 4;
+    read_at(at_clock, addr, previous);
+    for (int k = 0; k < int'(ClocksPerSymbol) && !adc_done; k++) begin
+      at_clock += 2;
+      read_at(at_clock, addr, value);
+      if (int'(value) - int'(previous) == step) begin
+        found = at_clock - 2;
+        break;
+      end
+      previous = value;
+    end
+    if (found < 0) begin
+      fail($sformatf("carrier %0d: no IN_FLIGHT step of %0d within a symbol period", carrier, step));
+      return;
+    end
+
+    // the step lies in clock found or found + 1
+    read_at(found + frame_clocks - 1, addr, value_early);
+    read_at(found + frame_clocks + 1, addr, value_late);
+    if (int'(value_late) - int'(value_early) == step) event_clock = found;
+    else event_clock = found + 1;
+    $display("carrier %0d: IN_FLIGHT steps by %0d in clock %0d (%0d, %0d then %0d, %0d)", carrier,
+             step, event_clock, previous, value, value_early, value_late);
+  endtask
+
+  // symbol heads per carrier, counted at the edge of their first transfer
+  int heads[NumCarriers];
+
+  always_ff @(posedge clk_i) begin
+    if (!int_rst && tvalid && tready && u_check.count_q == 0) heads[int'(user.carrier)] <= heads[int'(user.carrier)] + 1;
+  end
+
+  task automatic run_restart_clock();
+    int carrier;
+    int steps[2] = '{1, -1};
+    string names[2] = '{"data_start", "out_admit"};
+    longint frame_clocks;
+    longint event_clock;
+    longint write_clock;
+    logic [31:0] in_flight;
+    logic [31:0] discard_start;
+    logic [31:0] discard_end;
+    int starts;
+    int expected;
+    int heads_start;
+    int late;
+
+    if (!$value$plusargs("restart_carrier=%d", carrier)) carrier = 0;
+    frame_clocks = (longint'(cfg[carrier].n_data) + 2) * longint'(ClocksPerSymbol);
+    configure_all();
+    start_replay();
+    foreach (steps[k]) begin
+      // a steady stream first
+      starts = u_check.starts[carrier];
+      while (!adc_done && u_check.starts[carrier] == starts) @(posedge clk_i);
+      wait_clocks(int'(frame_clocks));
+      if (adc_done) begin
+        fail($sformatf("carrier %0d not delivering before the %s restart", carrier, names[k]));
+        break;
+      end
+
+      find_event(carrier, steps[k], frame_clocks, event_clock);
+      if (event_clock < 0) continue;
+
+      // apply completes at edge e, so the restart is in clock e + 1, the event's clock
+      write_clock = event_clock + 2 * frame_clocks - 1;
+      read_counter(carrier, iw_regs_pkg::CntDiscard, discard_start);
+      read_at(write_clock - 2, carrier_addr(carrier, iw_regs_pkg::OffInFlight), in_flight);
+      write_at(write_clock, carrier_addr(carrier, iw_regs_pkg::OffApply), 32'h1);
+      tb_restart[carrier] = 1'b1;
+      @(posedge clk_i);
+      #(DriveSkew);
+      tb_restart[carrier] = 1'b0;
+      heads_start = heads[carrier];
+      wait_clocks(8);
+      read_counter(carrier, iw_regs_pkg::CntDiscard, discard_end);
+
+      // every symbol started before or in the restart clock is delivered or counted; the old
+      // symbols that still leave begin within three symbol periods, before any new one
+      wait_clocks(3 * ClocksPerSymbol);
+      late = heads[carrier] - heads_start;
+      expected = int'(in_flight) + (steps[k] > 0 ? 1 : 0) - late;
+      $display(
+          "MEASURED restart_in_%s_clock in_flight %0d delivered_after %0d discarded %0d expected %0d",
+          names[k], in_flight, late, discard_end - discard_start, expected);
+      if (int'(discard_end - discard_start) != expected)
+        fail($sformatf(
+             "restart in the clock of %s: CNT_DISCARD grew by %0d, %0d in flight and %0d delivered after it, expected %0d",
+             names[k],
+             discard_end - discard_start,
+             in_flight,
+             late,
+             expected
+             ));
+    end
+    wait_end();
+    read_back(1'b0);
+  endtask
+
+  // every apply of a centre without a stage plan raises CFG_ERR
+  task automatic run_cfg_err();
+    logic [31:0] status;
+    logic [31:0] value;
+    logic [31:0] cause;
+    carrier_cfg_t good;
+    carrier_cfg_t bad;
+
+    bad  = cfg[0];
+    good = cfg[1];
+    cause = 32'(1) << iw_regs_pkg::IrqCfgErr;
+    apb_write(iw_regs_pkg::AddrIrqEnable, cause);
+    write_shadow(0, bad);
+    for (int k = 0; k < 3; k++) begin
+      apb_write(iw_regs_pkg::AddrIrqStatus, '1);
+      apply_carrier(0);
+      wait_clocks(PlanClocks);
+      read_status(0, status);
+      apb_read(iw_regs_pkg::AddrIrqStatus, value);
+      $display("MEASURED cfg_err_apply %0d plan_error %0d cause %0d irq %0d", k, status[3],
+               value[iw_regs_pkg::IrqCfgErr], irq);
+      if (status[3] !== 1'b1 || status[2] !== 1'b0)
+        fail($sformatf("apply %0d of centre word %08h: STATUS %08h, expected PLAN_ERROR", k,
+                       bad.center_freq, status));
+      if (value !== cause)
+        fail($sformatf("apply %0d of the same invalid centre: IRQ_STATUS %08h, expected %08h", k,
+                       value, cause));
+      if (irq !== 1'b1) fail($sformatf("apply %0d of an invalid centre: irq_o low", k));
+      wait_clocks(ClocksPerSymbol);
+    end
+
+    // a refused N_D raises it on every apply as well
+    apb_write(carrier_addr(0, iw_regs_pkg::OffNData), 32'd6);
+    for (int k = 0; k < 2; k++) begin
+      apb_write(iw_regs_pkg::AddrIrqStatus, '1);
+      apb_write(carrier_addr(0, iw_regs_pkg::OffApply), 32'h1);
+      wait_clocks(4);
+      read_status(0, status);
+      apb_read(iw_regs_pkg::AddrIrqStatus, value);
+      if (status[4] !== 1'b1 || value !== cause)
+        fail($sformatf("refused apply %0d: STATUS %08h IRQ_STATUS %08h", k, status, value));
+      wait_clocks(ClocksPerSymbol);
+    end
+
+    // a valid centre clears PLAN_ERROR and raises nothing
+    apb_write(iw_regs_pkg::AddrIrqStatus, '1);
+    write_shadow(0, good);
+    apply_carrier(0);
+    wait_clocks(PlanClocks);
+    read_status(0, status);
+    apb_read(iw_regs_pkg::AddrIrqStatus, value);
+    if (status[2] !== 1'b1 || status[3] !== 1'b0 || status[4] !== 1'b0)
+      fail($sformatf("valid centre word %08h: STATUS %08h", good.center_freq, status));
+    if (value[iw_regs_pkg::IrqCfgErr] !== 1'b0) fail("CFG_ERR raised by a valid apply");
   endtask
 
   // every register at its address
@@ -925,6 +1184,7 @@ module iw_top_tb;
     if (test_name != "regs") load_case();
     watchdog = adc_lines + longint'(drain_clocks) + longint'(SetupClocks);
     if (test_name == "regs") watchdog = 40 * ClocksPerSymbol;
+    if (test_name == "cfg_err") watchdog = 40 * ClocksPerSymbol;
     if (test_name == "reset") watchdog += 2 * longint'(SetupClocks);
 
     #1ns rst_ni = 1'b0;
@@ -939,6 +1199,14 @@ module iw_top_tb;
       "restart": begin
         wait_reset_done();
         run_restart();
+      end
+      "restart_clock": begin
+        wait_reset_done();
+        run_restart_clock();
+      end
+      "cfg_err": begin
+        wait_reset_done();
+        run_cfg_err();
       end
       "reset": run_reset();
       "regs":  run_regs();
