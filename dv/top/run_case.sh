@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # usage: run_case.sh NAME CASE TEST CHECK [plusargs...]
-# CASE is a file name in dv/tests/cases without .json, or "none"; CHECK is yes or no.
+# CASE is a file name in dv/tests/cases without .json, a path to a case file, or "none";
+# CHECK is yes or no.
 # FRAMES overrides the frame count of the case, SEED the simulator seed.
 set -u
 
@@ -14,6 +15,10 @@ shift 4
 seed=${SEED:-1}
 out=$TOP_BUILD/$name
 case_file=$IW_ROOT/dv/tests/cases/$case_name.json
+case "$case_name" in
+  */*) case_file=$case_name ;;
+esac
+case_start=$(date +%s.%N)
 export PYTHONPATH=$IW_ROOT/dv/model
 
 rm -rf "$out"
@@ -54,6 +59,9 @@ if [ "$check" = yes ]; then
   "$PY" -m iwmodel.check --case "$case_file" --dir "$out"
   check_rc=$?
 fi
+
+awk -v n="$name" -v a="$case_start" -v b="$(date +%s.%N)" \
+  'BEGIN { printf "MEASURED case_seconds %s %.1f\n", n, b - a }'
 
 if [ $sim_rc -ne 0 ] || [ $check_rc -ne 0 ]; then
   echo "RESULT $name FAIL (simulation rc $sim_rc, checker rc $check_rc)"

@@ -1,10 +1,16 @@
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/Viw_top_tb
 TOP_RUN := $(IW_ROOT)/dv/top/run_case.sh
+TOP_GROUP := $(IW_ROOT)/dv/top/run_group.sh
 export TOP_BUILD TOP_SIM
 
-# frame count of the aligned four-carrier run in CI; the specification's 64 frames run separately
+# frame count of the aligned four-carrier run in CI
 ALIGNED_FRAMES ?= 8
+
+# random seeds; the CI group covers both ends of N_D, aligned starts, restart and retune, and
+# stalls within and beyond the specified pattern
+RANDOM_SEEDS_CI ?= 69 6 42 186 77
+RANDOM_SEEDS_MORE ?= 2 19 21 30 32 38 53 59 68 80 89 94 96 106 115 144 151 170 182 183 191
 
 TOP_TB_SRC := $(wildcard $(IW_ROOT)/dv/top/*.sv $(IW_ROOT)/dv/top/*.svh $(IW_ROOT)/dv/top/*.f) \
   $(IW_ROOT)/dv/csr/iw_regs_pkg.sv
@@ -16,12 +22,16 @@ TOP_VERILATOR_FLAGS := --binary --timing --assert --timescale 1ns/1ps \
 
 TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-random-stall \
   test-top-reset test-top-regs test-top-retune test-top-overflow test-top-restart \
-  test-top-offsets test-top-offsets-fractional test-top-sco test-top-slip-on-r
+  test-top-offsets test-top-offsets-fractional test-top-sco test-top-slip-on-r \
+  test-top-64-frames test-top-random test-top-restart-clock test-top-cfg-err \
+  test-top-r-back-to-back test-top-fe-corners test-top-residual
 
 .PHONY: top-sim test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-64-frames \
   test-top-random-stall \
   test-top-reset test-top-regs test-top-retune test-top-overflow test-top-restart \
-  test-top-offsets test-top-offsets-fractional test-top-sco test-top-slip-on-r
+  test-top-offsets test-top-offsets-fractional test-top-sco test-top-slip-on-r \
+  test-top-random test-top-random-more test-top-restart-clock test-top-cfg-err \
+  test-top-r-back-to-back test-top-fe-corners test-top-residual
 
 top-sim: $(TOP_SIM)
 
@@ -72,3 +82,24 @@ test-top-restart: $(TOP_SIM) pyenv
 
 test-top-regs: $(TOP_SIM)
 	$(TOP_RUN) regs none regs no
+
+test-top-random: $(TOP_SIM) pyenv
+	$(TOP_GROUP) random randcase $(RANDOM_SEEDS_CI)
+
+test-top-random-more: $(TOP_SIM) pyenv
+	$(TOP_GROUP) random-more randcase $(RANDOM_SEEDS_MORE)
+
+test-top-restart-clock: $(TOP_SIM) pyenv
+	$(TOP_RUN) restart-clock top_restart_clock restart_clock no +stall=none
+
+test-top-cfg-err: $(TOP_SIM) pyenv
+	$(TOP_RUN) cfg-err top_cfg_err cfg_err no
+
+test-top-r-back-to-back: $(TOP_SIM) pyenv
+	$(TOP_RUN) r-back-to-back top_r_back_to_back stream yes
+
+test-top-fe-corners: $(TOP_SIM) pyenv
+	$(TOP_GROUP) fe-corners corners edges
+
+test-top-residual: $(TOP_SIM) pyenv
+	$(TOP_GROUP) residual corners residual
