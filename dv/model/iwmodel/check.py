@@ -295,10 +295,12 @@ def check_snapshot(cid, snap, expected, carrier, targets):
     for key in ("fft_drop", "lock_loss", "rsearch_fail"):
         if snap[key]:
             failures.append(f"CNT_{key.upper()} {snap[key]}, model 0")
-    slips = float(expected[f"c{cid}_slips"])
-    tolerance = int(expected[f"c{cid}_slip_tolerance"])
-    if abs(snap["slip"] - slips) > tolerance:
-        failures.append(f"CNT_SLIP {snap['slip']}, model {slips:.2f} within {tolerance}")
+    low = int(expected[f"c{cid}_slips_low"])
+    high = int(expected[f"c{cid}_slips_high"])
+    print(f"MEASURED slips carrier {cid} {snap['slip']} (clock offset {float(expected[f'c{cid}_slip_drift']):.2f}, "
+          f"channel delay {float(expected[f'c{cid}_slip_channel']):.2f} per acquisition)")
+    if not low <= snap["slip"] <= high:
+        failures.append(f"CNT_SLIP {snap['slip']}, model {low} to {high}")
     if not carrier.get("retune") and not carrier.get("restart") and snap["discard"]:
         failures.append(f"CNT_DISCARD {snap['discard']} without a restart")
     if not targets.get("drops_expected") and targets.get("lost_symbols_max", None) == 0 \

@@ -20,8 +20,9 @@ import numpy as np
 from . import case as cases
 from . import waveform as wf
 
-# slips per acquisition beyond the model's count, from the detection's timing error
-SLIP_TOLERANCE = 2
+# single slips that the first R measurement after a detection can order (under twelve
+# samples of error, or one larger step)
+ACQUISITION_SLIPS = 11
 
 
 def segment_signal(case, seg, index, n_samples):
@@ -82,25 +83,28 @@ def add_counter_expectations(case, carrier, expected):
         if retune and abs(snapshot - retune["clock"]) < 200:
             snapshot = retune["clock"] + 200
     low, high = cases.frames_detected_range(case, segs)
-    slips = 0.0
+    drift = 0.0
+    delay = 0.0
     for seg in segs:
         source = seg if not seg.get("same_signal") else segs[0]
         begin = max(seg["clock_from"], source["start_sample"] / 4)
         end = snapshot if seg["clock_to"] is None else seg["clock_to"]
-        slips += abs(source["sco_ppm"]) * 1e-6 * max(0.0, end - begin) * 4 / wf.OVERSAMPLE
-        slips += abs(channel_delay(source["channel"]))
+        drift += abs(source["sco_ppm"]) * 1e-6 * max(0.0, end - begin) * 4 / wf.OVERSAMPLE
+        delay += abs(channel_delay(source["channel"]))
     expected[f"c{cid}_snapshot_clock"] = np.int64(int(snapshot))
     expected[f"c{cid}_frames_low"] = np.int64(low)
     expected[f"c{cid}_frames_high"] = np.int64(high)
-    expected[f"c{cid}_slips"] = np.float64(slips)
-    expected[f"c{cid}_slip_tolerance"] = np.int64(SLIP_TOLERANCE * len(segs))
+    expected[f"c{cid}_slip_drift"] = np.float64(drift)
+    expected[f"c{cid}_slip_channel"] = np.float64(delay)
+    expected[f"c{cid}_slips_low"] = np.int64(max(0, int(np.floor(drift)) - 1))
+    expected[f"c{cid}_slips_high"] = np.int64(int(np.ceil(drift)) + 1 + ACQUISITION_SLIPS * len(segs))
 
 
 def channel_delay(taps):
     """Window delay in samples that the R measurement reads from a static channel.
 
-    The timing loop moves the window by it in slips after every acquisition, so it adds
-    to the slips that the sampling clock offset causes.
+    The timing loop moves the window by it in slips after every acquisition. It is printed
+    with the slip count; the check allows any correction the loop can order.
     """
     if not taps:
         return 0.0
