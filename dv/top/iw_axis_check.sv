@@ -130,8 +130,9 @@ module iw_axis_check
         end
         jump = ((int'(user.frame) - expect_frame + 256) % 256) * int'(n_data_i[c]) +
             int'(user.data_index) - expect_index;
+        // a gap inside frame 0 is a skip, not a new sequence, unless the carrier was restarted
         fresh = !started[c] || (user.frame == 0 && jump != 0 &&
-                                (restarted[c] || user.gap || user.data_index == 0));
+                                (restarted[c] || user.data_index == 0 || last_frame[c] != 0));
         if (fresh) begin
           jump = int'(user.data_index);
           if (user.frame != 0)

@@ -359,6 +359,9 @@ def main(argv=None):
         print(f"MEASURED symbols_after_transmission carrier {cid} {res.beyond}")
         print(f"MEASURED drop_counters carrier {cid} {drops}")
         print(f"MEASURED evm_db carrier {cid} {evm:.2f}")
+        if f"c{cid}_int_offset" in counters:
+            print(f"MEASURED int_offset carrier {cid} {signed(counters[f'c{cid}_int_offset'] & 0xFFFFFFFF, 32)} "
+                  f"(carrier offset {carrier['cfo_spacings']} spacings)")
         totals["carriers"] += 1
         totals["lost"] += res.lost
         totals["evm"] = max(totals["evm"], evm)
