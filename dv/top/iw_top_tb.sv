@@ -563,7 +563,8 @@ module iw_top_tb;
   task automatic take_snapshot(input snapshot_t item);
     logic [31:0] value;
     wait_cycle(item.clock);
-    if (adc_done) fail($sformatf("counter snapshot at clock %0d after the end of adc.hex", item.clock));
+    if (adc_done)
+      fail($sformatf("counter snapshot at clock %0d after the end of adc.hex", item.clock));
     $fwrite(snapshot_fd, "%0d %0d", item.carrier, cycle);
     for (int n = 0; n < 8; n++) begin
       read_counter(item.carrier, n, value);
@@ -746,7 +747,7 @@ module iw_top_tb;
       limit = cycle + 3 * ClocksPerSymbol;
       while (!adc_done && cycle < limit) @(posedge clk_i);
       starts = u_check.starts[carrier];
-      limit = cycle + 4 * 6 * ClocksPerSymbol;
+      limit  = cycle + 4 * 6 * ClocksPerSymbol;
       while (!adc_done && cycle < limit && u_check.starts[carrier] == starts) @(posedge clk_i);
       if (u_check.starts[carrier] == starts) begin
         fail($sformatf("carrier %0d delivered nothing after restart %0d", carrier, k));
@@ -840,7 +841,8 @@ module iw_top_tb;
            "first write after the reset in mid-traffic took %0d wait states, expected 1",
            apb_last_waits
            ));
-    apb_check(freq_addr, 32'h5a3c_f069, '1, "write in the first cycle after the reset in mid-traffic");
+    apb_check(freq_addr, 32'h5a3c_f069, '1,
+              "write in the first cycle after the reset in mid-traffic");
     if (tvalid !== 1'b0) fail("tvalid high right after the reset in mid-traffic");
     foreach (delivered_base[c]) delivered_base[c] = longint'(u_check.symbols[c]);
     symbols_start = u_check.symbols.sum();
@@ -858,25 +860,29 @@ module iw_top_tb;
   task automatic read_at(input longint at_clock, input logic [ApbAddrW-1:0] addr,
                          output logic [31:0] value);
     #(DriveSkew);
-    if (clocks > at_clock - 2) fail($sformatf("read for edge %0d requested at %0d", at_clock, clocks));
+    if (clocks > at_clock - 2)
+      fail($sformatf("read for edge %0d requested at %0d", at_clock, clocks));
     while (clocks < at_clock - 2) begin
       @(posedge clk_i);
       #(DriveSkew);
     end
     apb_read(addr, value);
-    if (clocks != at_clock) fail($sformatf("read meant for edge %0d completed at %0d", at_clock, clocks));
+    if (clocks != at_clock)
+      fail($sformatf("read meant for edge %0d completed at %0d", at_clock, clocks));
   endtask
 
   task automatic write_at(input longint at_clock, input logic [ApbAddrW-1:0] addr,
                           input logic [31:0] value);
     #(DriveSkew);
-    if (clocks > at_clock - 2) fail($sformatf("write for edge %0d requested at %0d", at_clock, clocks));
+    if (clocks > at_clock - 2)
+      fail($sformatf("write for edge %0d requested at %0d", at_clock, clocks));
     while (clocks < at_clock - 2) begin
       @(posedge clk_i);
       #(DriveSkew);
     end
     apb_write(addr, value);
-    if (clocks != at_clock) fail($sformatf("write meant for edge %0d completed at %0d", at_clock, clocks));
+    if (clocks != at_clock)
+      fail($sformatf("write meant for edge %0d completed at %0d", at_clock, clocks));
   endtask
 
   // finds the clock of a step of IN_FLIGHT in the given direction by polling it, then the same
@@ -906,7 +912,8 @@ module iw_top_tb;
       previous = value;
     end
     if (found < 0) begin
-      fail($sformatf("carrier %0d: no IN_FLIGHT step of %0d within a symbol period", carrier, step));
+      fail($sformatf("carrier %0d: no IN_FLIGHT step of %0d within a symbol period", carrier, step
+           ));
       return;
     end
 
@@ -923,7 +930,8 @@ module iw_top_tb;
   int heads[NumCarriers];
 
   always_ff @(posedge clk_i) begin
-    if (!int_rst && tvalid && tready && u_check.count_q == 0) heads[int'(user.carrier)] <= heads[int'(user.carrier)] + 1;
+    if (!int_rst && tvalid && tready && u_check.count_q == 0)
+      heads[int'(user.carrier)] <= heads[int'(user.carrier)] + 1;
   end
 
   task automatic run_restart_clock();
@@ -1001,8 +1009,8 @@ module iw_top_tb;
     carrier_cfg_t good;
     carrier_cfg_t bad;
 
-    bad  = cfg[0];
-    good = cfg[1];
+    bad   = cfg[0];
+    good  = cfg[1];
     cause = 32'(1) << iw_regs_pkg::IrqCfgErr;
     apb_write(iw_regs_pkg::AddrIrqEnable, cause);
     write_shadow(0, bad);
@@ -1015,11 +1023,16 @@ module iw_top_tb;
       $display("MEASURED cfg_err_apply %0d plan_error %0d cause %0d irq %0d", k, status[3],
                value[iw_regs_pkg::IrqCfgErr], irq);
       if (status[3] !== 1'b1 || status[2] !== 1'b0)
-        fail($sformatf("apply %0d of centre word %08h: STATUS %08h, expected PLAN_ERROR", k,
-                       bad.center_freq, status));
+        fail($sformatf(
+             "apply %0d of centre word %08h: STATUS %08h, expected PLAN_ERROR",
+             k,
+             bad.center_freq,
+             status
+             ));
       if (value !== cause)
-        fail($sformatf("apply %0d of the same invalid centre: IRQ_STATUS %08h, expected %08h", k,
-                       value, cause));
+        fail($sformatf(
+             "apply %0d of the same invalid centre: IRQ_STATUS %08h, expected %08h", k, value, cause
+             ));
       if (irq !== 1'b1) fail($sformatf("apply %0d of an invalid centre: irq_o low", k));
       wait_clocks(ClocksPerSymbol);
     end
