@@ -571,7 +571,11 @@ module iw_top_tb;
       $fwrite(snapshot_fd, " %0d", value);
     end
     apb_read(carrier_addr(item.carrier, iw_regs_pkg::OffInFlight), value);
-    $fwrite(snapshot_fd, " %0d\n", value);
+    $fwrite(snapshot_fd, " %0d", value);
+    apb_read(carrier_addr(item.carrier, iw_regs_pkg::OffIntOffset), value);
+    $fwrite(snapshot_fd, " %0d", $signed(value));
+    apb_read(carrier_addr(item.carrier, iw_regs_pkg::OffFracOffset), value);
+    $fwrite(snapshot_fd, " %0d\n", $signed(value));
   endtask
 
   task automatic run_events();
@@ -1036,6 +1040,24 @@ module iw_top_tb;
       if (irq !== 1'b1) fail($sformatf("apply %0d of an invalid centre: irq_o low", k));
       wait_clocks(ClocksPerSymbol);
     end
+
+    // a second apply that waits for the hold-off raises it again when it is carried out
+    apb_write(iw_regs_pkg::AddrIrqStatus, '1);
+    apply_carrier(0);
+    apply_carrier(0);
+    wait_clocks(PlanClocks);
+    apb_write(iw_regs_pkg::AddrIrqStatus, '1);
+    apb_read(iw_regs_pkg::AddrIrqStatus, value);
+    if (value !== '0) fail($sformatf("IRQ_STATUS %08h after clearing", value));
+    wait_clocks(ClocksPerSymbol);
+    read_status(0, status);
+    apb_read(iw_regs_pkg::AddrIrqStatus, value);
+    $display("MEASURED cfg_err_waiting_apply plan_error %0d cause %0d", status[3],
+             value[iw_regs_pkg::IrqCfgErr]);
+    if (status[3] !== 1'b1 || value !== cause)
+      fail($sformatf(
+           "apply carried out after the hold-off: STATUS %08h IRQ_STATUS %08h", status, value));
+    wait_clocks(ClocksPerSymbol);
 
     // a refused N_D raises it on every apply as well
     apb_write(carrier_addr(0, iw_regs_pkg::OffNData), 32'd6);

@@ -266,7 +266,11 @@ def check_carrier(cid, symbols, segs, sco_ppm, clocks):
 
 
 SNAPSHOT_FIELDS = ("frames", "delivered", "out_drop", "fft_drop", "discard", "slip", "lock_loss",
-                   "rsearch_fail", "in_flight")
+                   "rsearch_fail", "in_flight", "int_offset", "frac_offset")
+
+# the fractional estimate on S is unambiguous within one spacing, so the bin shift lies within
+# one spacing of the carrier offset
+BIN_SHIFT_TOLERANCE = 1.01
 
 
 def read_snapshots(path):
@@ -301,6 +305,9 @@ def check_snapshot(cid, snap, expected, carrier, targets):
           f"channel delay {float(expected[f'c{cid}_slip_channel']):.2f} per acquisition)")
     if not low <= snap["slip"] <= high:
         failures.append(f"CNT_SLIP {snap['slip']}, model {low} to {high}")
+    cfo = (carrier.get("retune") or carrier)["cfo_spacings"]
+    if abs(snap["int_offset"] - cfo) > BIN_SHIFT_TOLERANCE:
+        failures.append(f"INT_OFFSET {snap['int_offset']} for a carrier offset of {cfo} spacings")
     if not carrier.get("retune") and not carrier.get("restart") and snap["discard"]:
         failures.append(f"CNT_DISCARD {snap['discard']} without a restart")
     if not targets.get("drops_expected") and targets.get("lost_symbols_max", None) == 0 \
@@ -359,9 +366,6 @@ def main(argv=None):
         print(f"MEASURED symbols_after_transmission carrier {cid} {res.beyond}")
         print(f"MEASURED drop_counters carrier {cid} {drops}")
         print(f"MEASURED evm_db carrier {cid} {evm:.2f}")
-        if f"c{cid}_int_offset" in counters:
-            print(f"MEASURED int_offset carrier {cid} {signed(counters[f'c{cid}_int_offset'] & 0xFFFFFFFF, 32)} "
-                  f"(carrier offset {carrier['cfo_spacings']} spacings)")
         totals["carriers"] += 1
         totals["lost"] += res.lost
         totals["evm"] = max(totals["evm"], evm)
