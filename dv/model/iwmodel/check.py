@@ -287,6 +287,18 @@ def read_snapshots(path):
     return snapshots
 
 
+def effective_offset(seg):
+    """Carrier offset in spacings as the receiver's clock sees it.
+
+    A sampling clock offset scales every frequency of the transmitter, centre included, so it
+    adds -centre * offset to the carrier offset.
+    """
+    scale = 1 + seg.get("sco_ppm", 0.0) * 1e-6
+    received = (seg["center_hz"] + seg["cfo_spacings"] * wf.SPACING) / scale
+    tuned = wf.center_word(seg["center_hz"]) * wf.FS_ADC / 2 ** 32
+    return (received - tuned) / wf.SPACING
+
+
 def check_snapshot(cid, snap, expected, carrier, targets):
     """Counters once the carrier's transmission has ended, against the model's counts."""
     failures = []
@@ -305,9 +317,9 @@ def check_snapshot(cid, snap, expected, carrier, targets):
           f"channel delay {float(expected[f'c{cid}_slip_channel']):.2f} per acquisition)")
     if not low <= snap["slip"] <= high:
         failures.append(f"CNT_SLIP {snap['slip']}, model {low} to {high}")
-    cfo = (carrier.get("retune") or carrier)["cfo_spacings"]
+    cfo = effective_offset(carrier.get("retune") or carrier)
     if abs(snap["int_offset"] - cfo) > BIN_SHIFT_TOLERANCE:
-        failures.append(f"INT_OFFSET {snap['int_offset']} for a carrier offset of {cfo} spacings")
+        failures.append(f"INT_OFFSET {snap['int_offset']} for a carrier offset of {cfo:.3f} spacings")
     if not carrier.get("retune") and not carrier.get("restart") and snap["discard"]:
         failures.append(f"CNT_DISCARD {snap['discard']} without a restart")
     if not targets.get("drops_expected") and targets.get("lost_symbols_max", None) == 0 \
