@@ -27,11 +27,9 @@ export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
 # with a write port against 4,096 bits instead.
 export SYNTH_MEMORY_MAX_BITS = 65536
 
-# the units keep their hierarchy for the per-unit reports, under the names that slang elaborates
-IW_UNITS = fe ddc sync fft chest eq csr
-ifeq ($(IW_TOP),iw_ofdm_rx)
-export SYNTH_KEEP_MODULES = $(foreach unit,$(IW_UNITS),iw_$(unit)$$iw_ofdm_rx.u_$(unit))
-endif
+# units and their direct submodules stay modules, for the cells and slack of each in the reports
+export IW_UNITS = fe ddc sync fft chest eq csr
+export SYNTH_CANONICALIZE_TCL = $(IW_ROOT)/syn/keep.tcl
 
 # sg13g2 SRAM macros, every shape the RAM wrappers can pick
 IW_SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram

@@ -1,24 +1,22 @@
-# per-unit cell counts, worst slacks and failing paths from an OpenROAD-flow result
+# cells, worst slacks and failing endpoints per unit and submodule of an OpenROAD-flow result
 source $::env(SCRIPTS_DIR)/load.tcl
 
 set stage $::env(IW_STAGE)
+set top $::env(DESIGN_NAME)
+
+# A figure that cannot be had ends the run, so that it is never shown as a zero or left out.
+proc fail {message} {
+  puts "RESULT $::stage $::top FAIL $message"
+  exit 1
+}
+
 if {$stage == "synth"} {
   load_design 1_synth.odb 1_synth.sdc
 } else {
   load_design 6_final.odb 6_final.sdc
 }
-
-set report [open $::env(IW_REPORT) w]
-set top $::env(DESIGN_NAME)
 set block [ord::get_db_block]
-
-proc unit_of {name} {
-  set parts [split $name "/"]
-  if {[llength $parts] > 1} {
-    return [lindex $parts 0]
-  }
-  return $::env(DESIGN_NAME)
-}
+set report [open $::env(IW_REPORT) w]
 
 # Before placement the synchronized reset is one unbuffered net of many thousand loads, so paths
 # from it are left out and recovery and removal are not checked. Placement buffers it.
@@ -35,100 +33,192 @@ if {$stage == "synth"} {
 } elseif {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
   read_spef $::env(RESULTS_DIR)/6_final.spef
 } else {
-  estimate_parasitics -placement
+  fail "no 6_final.spef"
 }
 
-# cell counts
+# Units are the first level below iw_ofdm_rx and their submodules the second. A unit run has
+# its submodules at the first level. Cells outside any kept module are the parent's own.
+set depth [expr {$top == "iw_ofdm_rx" ? 2 : 1}]
+
+proc groups_of {instance} {
+  set parts [split $instance "/"]
+  set groups [list $::top]
+  set path ""
+  for {set level 0} {$level < $::depth} {incr level} {
+    if {[llength $parts] < $level + 2} {
+      lappend groups [expr {$path == "" ? "(own)" : "$path/(own)"}]
+      return $groups
+    }
+    set path [join [lrange $parts 0 $level] "/"]
+    lappend groups $path
+  }
+  return $groups
+}
+
+# cells
 array set cells {}
 array set macros {}
+array set members {}
 foreach inst [$block getInsts] {
-  set unit [unit_of [$inst getName]]
-  if {![info exists cells($unit)]} {
-    set cells($unit) 0
-    set macros($unit) 0
+  set master [$inst getMaster]
+  if {[$master isFiller] || [string match "*TAP*" [$master getName]]} {
+    continue
   }
-  incr cells($unit)
-  if {[[$inst getMaster] isBlock]} {
-    incr macros($unit)
+  set name [string map {\\ ""} [$inst getName]]
+  foreach group [groups_of $name] {
+    if {![info exists cells($group)]} {
+      set cells($group) 0
+      set macros($group) 0
+    }
+    incr cells($group)
+    if {[$master isBlock]} {
+      incr macros($group)
+    }
+    lappend members($group) $name
   }
 }
+if {[array size cells] < 2} {
+  fail "no cells in the netlist"
+}
 
-# worst setup slack per unit of the endpoint, at the slow corner
-set scene [lindex [get_scenes slow] 0]
-set ends [find_timing_paths -path_delay max -scenes $scene -group_path_count 1000000 \
+# setup at the slow corner, worst path of every endpoint
+set slow [lindex [get_scenes slow] 0]
+set fast [lindex [get_scenes fast] 0]
+if {$slow == "" || $fast == ""} {
+  fail "slow or fast scene missing"
+}
+set ends [find_timing_paths -path_delay max -scenes $slow -group_path_count 100000000 \
   -endpoint_path_count 1 -sort_by_slack]
+if {[llength $ends] == 0} {
+  fail "no setup paths at the slow corner"
+}
+
 array set worst {}
+array set worst_end {}
 array set worst_pin {}
+array set endpoints {}
 array set failing {}
 set failing_paths {}
 foreach path_end $ends {
   set path [$path_end path]
-  set end_pin [get_full_name [$path pin]]
-  set start_pin [get_full_name [[$path start_path] pin]]
+  set end_pin [$path pin]
+  set end_name [get_full_name $end_pin]
+  set start_name [get_full_name [[$path start_path] pin]]
   set slack [$path_end slack]
-  set unit [unit_of $end_pin]
-  if {![info exists worst($unit)] || $slack < $worst($unit)} {
-    set worst($unit) $slack
-    set worst_pin($unit) [$path pin]
+  if {[$path_end is_unconstrained] || ![string is double -strict $slack] || abs($slack) > 1e-6} {
+    fail "undefined setup slack at $end_name"
+  }
+  if {[$end_pin is_top_level_port]} {
+    set groups [groups_of $end_name]
+  } else {
+    set groups [groups_of [get_full_name [$end_pin instance]]]
+  }
+  foreach group $groups {
+    if {![info exists worst($group)] || $slack < $worst($group)} {
+      set worst($group) $slack
+      set worst_end($group) $end_name
+      set worst_pin($group) $end_pin
+    }
+    incr endpoints($group)
+    if {$slack < 0} {
+      incr failing($group)
+    }
   }
   if {$slack < 0} {
-    if {![info exists failing($unit)]} {
-      set failing($unit) 0
+    lappend failing_paths [list $slack [lindex $groups end] $start_name $end_name]
+  }
+}
+
+# A group without an endpoint of its own takes the worst slack through its cells.
+foreach group [array names cells] {
+  if {[info exists worst($group)]} {
+    continue
+  }
+  foreach name $members($group) {
+    set instance [sta::find_instance $name]
+    if {$instance == "NULL" || $instance == ""} {
+      fail "cell $name not found in the timing graph"
     }
-    incr failing($unit)
-    lappend failing_paths [list $slack $unit $start_pin $end_pin]
+    foreach pin [get_pins -quiet -of_objects $instance -filter "direction == output"] {
+      set slack [get_property $pin slack_max]
+      if {[string is double -strict $slack] && abs($slack) < 1e6
+          && (![info exists worst($group)] || $slack * 1e-9 < $worst($group))} {
+        set worst($group) [expr {$slack * 1e-9}]
+        set worst_end($group) "[get_full_name $pin] (through)"
+        set worst_pin($group) ""
+      }
+    }
+  }
+  if {![info exists worst($group)]} {
+    fail "no timed path in $group"
   }
 }
 
-# hold at the fast corner, only after clock tree synthesis
-set hold_ok 1
+proc ns {seconds} {
+  return [format %.3f [expr {$seconds * 1e9}]]
+}
+
+# per group, the design first
+set rows [concat [list $top] [lsort [lsearch -all -inline -not -exact [array names cells] $top]]]
+puts $report "group cells macros worst_setup_slack_ns endpoints failing worst_endpoint"
+foreach group $rows {
+  set count_endpoints [expr {[info exists endpoints($group)] ? $endpoints($group) : 0}]
+  set count_failing [expr {[info exists failing($group)] ? $failing($group) : 0}]
+  set kind [expr {$group == $top ? "design" : ([string match */* $group] ? "submodule" : \
+    ($depth == 2 ? "unit" : "submodule"))}]
+  if {$group == $top} {
+    set label $top
+  } else {
+    set label "$top $kind $group"
+  }
+  puts "MEASURED $stage $label cells $cells($group) macros $macros($group)\
+    worst setup slack [ns $worst($group)] ns at $worst_end($group),\
+    $count_failing of $count_endpoints endpoints failing"
+  puts $report "$group $cells($group) $macros($group) [ns $worst($group)] $count_endpoints\
+    $count_failing $worst_end($group)"
+}
+
+# whole design at both corners after layout
+set timing_ok [expr {[llength $failing_paths] == 0}]
 if {$stage != "synth"} {
-  set fast [lindex [get_scenes fast] 0]
-  set hold_end [lindex [find_timing_paths -path_delay min -scenes $fast -group_path_count 1] 0]
-  set hold_worst [$hold_end slack]
-  puts "MEASURED $top hold worst slack [format %.3f [expr {$hold_worst * 1e9}]] ns"
-  puts $report "hold worst slack [format %.3f [expr {$hold_worst * 1e9}]] ns"
-  if {$hold_worst < 0} {
-    set hold_ok 0
+  foreach {name scene delay} [list "setup fast" $fast max "hold slow" $slow min "hold fast" $fast min] {
+    set path_end [lindex [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1] 0]
+    if {$path_end == "" || [$path_end is_unconstrained]} {
+      fail "no $name path"
+    }
+    set slack [$path_end slack]
+    if {![string is double -strict $slack] || abs($slack) > 1e-6} {
+      fail "undefined $name slack"
+    }
+    puts "MEASURED $stage $top $name worst slack [ns $slack] ns at [get_full_name [[$path_end path] pin]]"
+    puts $report "$name worst slack [ns $slack] ns"
+    if {$slack < 0} {
+      set timing_ok 0
+    }
   }
-}
-
-set units [lsort [array names cells]]
-puts $report "unit cells macros worst_setup_slack_ns failing_endpoints"
-foreach unit $units {
-  set slack_text "-"
-  if {[info exists worst($unit)]} {
-    set slack_text [format %.3f [expr {$worst($unit) * 1e9}]]
-  }
-  set fail_count 0
-  if {[info exists failing($unit)]} {
-    set fail_count $failing($unit)
-  }
-  puts "MEASURED $unit cells $cells($unit) macros $macros($unit) worst setup slack $slack_text ns, $fail_count failing endpoints"
-  puts $report "$unit $cells($unit) $macros($unit) $slack_text $fail_count"
 }
 
 puts $report ""
-puts $report "failing endpoints, worst first: slack_ns unit startpoint endpoint"
+puts $report "failing endpoints at the slow corner, worst first: slack_ns group startpoint endpoint"
 foreach entry [lsort -real -index 0 $failing_paths] {
-  lassign $entry slack unit start_pin end_pin
-  puts $report "[format %.3f [expr {$slack * 1e9}]] $unit $start_pin $end_pin"
-}
-
-puts $report ""
-# worst path of every unit in full
-set paths_file $::env(IW_REPORT).paths
-file delete -force $paths_file
-foreach unit $units {
-  if {[info exists worst_pin($unit)]} {
-    report_checks -path_delay max -scenes $scene -to $worst_pin($unit) -format full \
-      -fields {fanout slew} >> $paths_file
-  }
+  lassign $entry slack group start_name end_name
+  puts $report "[ns $slack] $group $start_name $end_name"
 }
 close $report
 
-if {[llength $failing_paths] == 0 && $hold_ok} {
+# worst path of every group in full
+set paths_file $::env(IW_REPORT).paths
+file delete -force $paths_file
+foreach group $rows {
+  if {$worst_pin($group) != ""} {
+    report_checks -path_delay max -scenes $slow -to $worst_pin($group) -format full \
+      -fields {fanout slew} >> $paths_file
+  }
+}
+
+if {$timing_ok} {
   puts "RESULT $stage $top PASS no negative slack at 76.8 MHz"
 } else {
-  puts "RESULT $stage $top FAIL [llength $failing_paths] endpoints with negative setup slack"
+  puts "RESULT $stage $top FAIL [llength $failing_paths] endpoints with negative setup slack\
+    at the slow corner"
 }
