@@ -11,13 +11,22 @@ PNR_ORFS = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
   DESIGN_CONFIG=$(IW_ROOT)/syn/config.mk WORK_HOME=$(PNR_BUILD)/orfs FLOW_VARIANT=$(PNR_UNIT) \
   IW_TOP=iw_$(PNR_UNIT) IW_SRC=$(PNR_SRC)
 
-.PHONY: synth pnr pnr-timing sram-check flow-home
+.PHONY: synth pnr sram-check flow-home
 
 flow-home:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
 	  (echo "RESULT synth FAIL FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1)
 	@test -d "$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram" || \
 	  (echo "RESULT synth FAIL no sg13g2_sram under PDK_ROOT"; exit 1)
+
+# Runs syn/timing.tcl on a flow result and prints its MEASURED and RESULT lines. A crash, a
+# missing figure or a failing path fails the target. Arguments: flow command, stage, report, log,
+# name of the result.
+iw_timing = IW_REPORT=$(3) IW_STAGE=$(2) $(1) RUN_SCRIPT=$(IW_ROOT)/syn/timing.tcl run > $(4) 2>&1; \
+  status=$$?; grep -E '^(MEASURED|RESULT) ' $(4); \
+  if [ $$status != 0 ] || ! grep -q '^RESULT .* PASS' $(4); then \
+    grep -q '^RESULT ' $(4) || tail -20 $(4); echo "RESULT $(5) FAIL timing"; exit 1; \
+  fi
 
 # full design with the SRAM macros, timed at the slow corner
 synth: flow-home
@@ -26,10 +35,7 @@ synth: flow-home
 	$(SYN_ORFS) synth > $(SYN_BUILD)/synth.log 2>&1 || \
 	  (tail -40 $(SYN_BUILD)/synth.log; echo "RESULT synth FAIL yosys"; exit 1)
 	python3 $(IW_ROOT)/syn/ram_check.py $(SYN_BUILD)/orfs/results/ihp-sg13g2/iw_ofdm_rx/full/mem.json
-	IW_REPORT=$(SYN_BUILD)/synth_report.txt IW_STAGE=synth \
-	  $(SYN_ORFS) RUN_SCRIPT=$(IW_ROOT)/syn/timing.tcl run > $(SYN_BUILD)/timing.log 2>&1 || \
-	  (tail -40 $(SYN_BUILD)/timing.log; echo "RESULT synth FAIL timing"; exit 1)
-	grep -E '^(MEASURED|RESULT) ' $(SYN_BUILD)/timing.log
+	@$(call iw_timing,$(SYN_ORFS),synth,$(SYN_BUILD)/synth_report.txt,$(SYN_BUILD)/timing.log,synth)
 
 # one unit through the stock flow, PNR_UNIT=fe|ddc|sync|fft|chest|eq|csr
 # The flow reads a snapshot of rtl/, taken once per unit, so that edits made while a layout runs
@@ -42,10 +48,22 @@ pnr: flow-home
 	fi
 	$(PNR_ORFS) > $(PNR_BUILD)/$(PNR_UNIT).log 2>&1 || \
 	  (tail -40 $(PNR_BUILD)/$(PNR_UNIT).log; echo "RESULT pnr-$(PNR_UNIT) FAIL flow"; exit 1)
-	IW_REPORT=$(PNR_BUILD)/$(PNR_UNIT)_report.txt IW_STAGE=final \
-	  $(PNR_ORFS) RUN_SCRIPT=$(IW_ROOT)/syn/timing.tcl run > $(PNR_BUILD)/$(PNR_UNIT)_timing.log 2>&1 || \
-	  (tail -40 $(PNR_BUILD)/$(PNR_UNIT)_timing.log; echo "RESULT pnr-$(PNR_UNIT) FAIL timing"; exit 1)
-	grep -E '^(MEASURED|RESULT) ' $(PNR_BUILD)/$(PNR_UNIT)_timing.log
+	$(MAKE) --no-print-directory pnr-report PNR_UNIT=$(PNR_UNIT)
+
+# the figures of a finished layout, read again without running the flow
+PNR_TIMING_LOG = $(PNR_BUILD)/$(PNR_UNIT)_timing.log
+pnr-report: flow-home
+	@test -f $(PNR_BUILD)/orfs/results/ihp-sg13g2/iw_$(PNR_UNIT)/$(PNR_UNIT)/6_final.odb || \
+	  (echo "RESULT pnr-$(PNR_UNIT) FAIL no finished layout of iw_$(PNR_UNIT)"; exit 1)
+	@IW_REPORT=$(PNR_BUILD)/$(PNR_UNIT)_report.txt IW_STAGE=final \
+	  $(PNR_ORFS) RUN_SCRIPT=$(IW_ROOT)/syn/timing.tcl run > $(PNR_TIMING_LOG) 2>&1; \
+	  status=$$?; grep -E '^MEASURED ' $(PNR_TIMING_LOG); \
+	  if [ $$status != 0 ] || ! grep -q '^RESULT ' $(PNR_TIMING_LOG); then \
+	    grep '^RESULT ' $(PNR_TIMING_LOG) || tail -20 $(PNR_TIMING_LOG); \
+	    echo "RESULT pnr-$(PNR_UNIT) FAIL timing report"; exit 1; \
+	  fi
+	@python3 $(IW_ROOT)/syn/pnr_report.py $(PNR_UNIT) $(PNR_BUILD)/orfs \
+	  $(PNR_BUILD)/$(PNR_UNIT)_report.txt
 
 UNIT_TESTS += sram-check
 
@@ -75,16 +93,10 @@ SYN_UNIT_ORFS = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
   DESIGN_CONFIG=$(IW_ROOT)/syn/config.mk WORK_HOME=$(SYN_BUILD)/unit_$(SYN_UNIT)/orfs \
   FLOW_VARIANT=$(SYN_UNIT) IW_TOP=iw_$(SYN_UNIT) IW_SRC=$(SYN_UNIT_SRC)
 
-.PHONY: synth-unit
+.PHONY: synth-unit pnr-report
 synth-unit: flow-home
 	rm -rf $(SYN_BUILD)/unit_$(SYN_UNIT)
 	mkdir -p $(SYN_UNIT_SRC) && cp -r $(IW_ROOT)/rtl $(SYN_UNIT_SRC)/
 	$(SYN_UNIT_ORFS) synth > $(SYN_BUILD)/unit_$(SYN_UNIT).log 2>&1 || \
 	  (tail -40 $(SYN_BUILD)/unit_$(SYN_UNIT).log; echo "RESULT synth-$(SYN_UNIT) FAIL yosys"; exit 1)
-	IW_REPORT=$(SYN_BUILD)/unit_$(SYN_UNIT)_report.txt IW_STAGE=synth \
-	  $(SYN_UNIT_ORFS) RUN_SCRIPT=$(IW_ROOT)/syn/timing.tcl run > $(SYN_BUILD)/unit_$(SYN_UNIT)_timing.log 2>&1 || \
-	  (tail -40 $(SYN_BUILD)/unit_$(SYN_UNIT)_timing.log; echo "RESULT synth-$(SYN_UNIT) FAIL timing"; exit 1)
-	grep -E '^RESULT ' $(SYN_BUILD)/unit_$(SYN_UNIT)_timing.log
-	@# the per-unit table attributes only the top module's own cells, so the worst endpoint is printed apart
-	@awk 'NR > 4 && NF { print "MEASURED synth-$(SYN_UNIT) worst endpoint slack " $$1 " ns at " $$NF; exit }' \
-	  $(SYN_BUILD)/unit_$(SYN_UNIT)_report.txt
+	@$(call iw_timing,$(SYN_UNIT_ORFS),synth,$(SYN_BUILD)/unit_$(SYN_UNIT)_report.txt,$(SYN_BUILD)/unit_$(SYN_UNIT)_timing.log,synth-$(SYN_UNIT))

@@ -31,10 +31,50 @@ if {$stage == "synth"} {
   # nets of a thousand loads and more come unbuffered from yosys, so buffer them as placement would
   repair_design
 } elseif {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
+  set_propagated_clock [all_clocks]
   read_spef $::env(RESULTS_DIR)/6_final.spef
 } else {
   fail "no 6_final.spef"
 }
+
+# every port but the clock with its own minimum and maximum delay, as written back by the tool
+set sdc_file $::env(IW_REPORT).sdc
+write_sdc -no_timestamp $sdc_file
+set sdc [open $sdc_file]
+array set port_delay {}
+while {[gets $sdc line] >= 0} {
+  if {[regexp {^set_(input|output)_delay .* -(min|max) .*\[get_ports \{([^\}]+)\}\]$} $line \
+      -> direction bound port]
+      || [regexp {^set_(input|output)_delay .* -(min|max) .*\[get_ports ([^ \]\{]+)\]$} $line \
+      -> direction bound port]} {
+    set port_delay($direction,$bound,$port) 1
+  }
+}
+close $sdc
+set clocks {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clocks [get_full_name $source]
+  }
+}
+set missing {}
+foreach port [get_ports *] {
+  set name [get_full_name $port]
+  set direction [expr {[get_property $port direction] == "input" ? "input" : "output"}]
+  if {[lsearch -exact $clocks $name] >= 0} {
+    continue
+  }
+  foreach bound {min max} {
+    if {![info exists port_delay($direction,$bound,$name)]} {
+      lappend missing "$name $bound"
+    }
+  }
+}
+if {[llength $missing] > 0} {
+  fail "[llength $missing] port delays missing, first [lindex $missing 0]"
+}
+puts "MEASURED $stage $top ports [llength [get_ports *]], each but the clock with a minimum and a\
+  maximum delay"
 
 # Units are the first level below iw_ofdm_rx and their submodules the second. A unit run has
 # its submodules at the first level. Cells outside any kept module are the parent's own.
@@ -178,9 +218,10 @@ foreach group $rows {
     $count_failing $worst_end($group)"
 }
 
-# whole design at both corners after layout
+# whole design at both corners after layout, and its routing
 set timing_ok [expr {[llength $failing_paths] == 0}]
 if {$stage != "synth"} {
+  puts $report "setup slow worst slack [ns $worst($top)] ns"
   foreach {name scene delay} [list "setup fast" $fast max "hold slow" $slow min "hold fast" $fast min] {
     set path_end [lindex [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1] 0]
     if {$path_end == "" || [$path_end is_unconstrained]} {
@@ -196,6 +237,26 @@ if {$stage != "synth"} {
       set timing_ok 0
     }
   }
+
+  # a signal net of two pins or more without wires is unrouted
+  set routed 0
+  set unrouted 0
+  foreach net [$block getNets] {
+    if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      continue
+    }
+    if {[$net getWire] == "NULL"} {
+      incr unrouted
+    } else {
+      incr routed
+    }
+  }
+  puts "MEASURED $stage $top routed nets $routed, unrouted nets $unrouted"
+  puts $report "routed nets $routed"
+  puts $report "unrouted nets $unrouted"
 }
 
 puts $report ""

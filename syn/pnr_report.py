@@ -1,0 +1,98 @@
+import json
+import math
+import re
+import sys
+from pathlib import Path
+
+
+class Missing(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise Missing(f"no {path}")
+    return path.read_text()
+
+
+def metric(path, key):
+    try:
+        metrics = json.loads(read_text(path))
+    except json.JSONDecodeError as error:
+        raise Missing(f"{path} is not JSON ({error})")
+    value = metrics.get(key)
+    if isinstance(value, bool) or not isinstance(value, (int, float)) or not math.isfinite(value):
+        raise Missing(f"no figure {key} in {path}")
+    return value
+
+
+def figure(text, pattern, source):
+    found = re.findall(pattern, text, re.MULTILINE)
+    if len(found) != 1:
+        raise Missing(f"{len(found)} lines match '{pattern}' in {source}")
+    value = float(found[0])
+    if not math.isfinite(value):
+        raise Missing(f"'{pattern}' is not a figure in {source}")
+    return value
+
+
+def main():
+    unit, work, timing_path = sys.argv[1], Path(sys.argv[2]), Path(sys.argv[3])
+    design = f"iw_{unit}"
+    logs = work / "logs" / "ihp-sg13g2" / design / unit
+    reports = work / "reports" / "ihp-sg13g2" / design / unit
+    name = f"pnr-{unit}"
+    try:
+        # timing per corner, from the final database with its extracted parasitics
+        timing = read_text(timing_path)
+        slacks = {}
+        for check in ("setup", "hold"):
+            for corner in ("slow", "fast"):
+                slacks[check, corner] = figure(
+                    timing, rf"^{check} {corner} worst slack (-?[0-9.]+) ns$", timing_path)
+        routed = figure(timing, r"^routed nets ([0-9]+)$", timing_path)
+        unrouted = figure(timing, r"^unrouted nets ([0-9]+)$", timing_path)
+
+        # the flow's own figures
+        route_json = logs / "5_2_route.json"
+        finish_json = logs / "6_report.json"
+        drc_errors = metric(route_json, "detailedroute__route__drc_errors")
+        drc_markers = len(re.findall(r"^violation type:", read_text(reports / "5_route_drc.rpt"),
+                                     re.MULTILINE))
+        cells = metric(finish_json, "finish__design__instance__count__stdcell")
+        macros = metric(finish_json, "finish__design__instance__count__macros")
+        utilization = metric(finish_json, "finish__design__instance__utilization")
+        flow_setup = metric(finish_json, "finish__timing__setup__ws")
+        flow_hold = metric(finish_json, "finish__timing__hold__ws")
+    except Missing as error:
+        print(f"RESULT {name} FAIL {error}")
+        return 1
+
+    for (check, corner), slack in slacks.items():
+        print(f"MEASURED {name} {check} worst slack {corner} {slack:.3f} ns")
+    print(f"MEASURED {name} flow worst slack setup {flow_setup:.3f} ns, hold {flow_hold:.3f} ns")
+    print(f"MEASURED {name} routed nets {routed:.0f}, unrouted nets {unrouted:.0f}")
+    print(f"MEASURED {name} router DRC violations {drc_errors:.0f}")
+    print(f"MEASURED {name} cells {cells:.0f}, macros {macros:.0f}")
+    print(f"MEASURED {name} utilization {100 * utilization:.1f} %")
+
+    problems = []
+    if unrouted:
+        problems.append(f"{unrouted:.0f} unrouted nets")
+    if drc_errors or drc_markers:
+        problems.append(f"{drc_errors:.0f} DRC violations ({drc_markers} in the DRC report)")
+    for (check, corner), slack in slacks.items():
+        if slack < 0:
+            problems.append(f"negative {check} slack at the {corner} corner")
+    if min(slacks[check, corner] for check, corner in slacks if check == "setup") > flow_setup + 0.01 \
+            or min(slacks[check, corner] for check, corner in slacks if check == "hold") > flow_hold + 0.01:
+        problems.append("corner slacks disagree with the flow's worst slack")
+    if problems:
+        print(f"RESULT {name} FAIL {', '.join(problems)}")
+        return 1
+    print(f"RESULT {name} PASS all nets routed, no DRC violation, no negative slack at either corner")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
