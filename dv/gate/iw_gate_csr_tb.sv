@@ -4,10 +4,22 @@ module iw_gate_csr_tb;
   import iw_pkg::*;
 
   localparam int unsigned ResetClocks = 8;
-  localparam int unsigned CheckClocks = 64;
+  parameter int unsigned CheckClocks = 64;
+  parameter int unsigned ActiveClocks = 0;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+
+  logic [ApbAddrW-1:0] paddr = '0;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [ApbDataW-1:0] pwdata = '0;
+  fe_plan_t [NumCarriers-1:0] plan = '0;
+  sync_status_t [NumCarriers-1:0] sync_status = '0;
+  logic [NumCarriers-1:0][NoiseW-1:0] noise_var = '0;
+  logic [QueueLevelW-1:0] job_queue_max = '0;
+  carrier_evt_t [NumCarriers-1:0] events = '0;
 
   logic [ApbDataW-1:0] prdata;
   logic pready;
@@ -18,18 +30,19 @@ module iw_gate_csr_tb;
   logic [NumCarriers-1:0] gap_set;
   logic irq;
 
+  logic [$bits({prdata, pready, pslverr, cfg, restart, epoch, gap_set, irq})-1:0] sum = '0;
+
   always #6.51 clk = ~clk;
 
-  // bus idle, status inputs at zero
   iw_csr dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
-      .paddr_i        ('0),
-      .psel_i         (1'b0),
-      .penable_i      (1'b0),
-      .pwrite_i       (1'b0),
-      .pwdata_i       ('0),
-      .pstrb_i        ('0),
+      .paddr_i        (paddr),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .pwdata_i       (pwdata),
+      .pstrb_i        ('1),
       .pprot_i        ('0),
       .prdata_o       (prdata),
       .pready_o       (pready),
@@ -37,11 +50,11 @@ module iw_gate_csr_tb;
       .cfg_o          (cfg),
       .restart_o      (restart),
       .epoch_o        (epoch),
-      .plan_i         ('0),
-      .sync_status_i  ('0),
-      .noise_var_i    ('0),
-      .job_queue_max_i('0),
-      .events_i       ('0),
+      .plan_i         (plan),
+      .sync_status_i  (sync_status),
+      .noise_var_i    (noise_var),
+      .job_queue_max_i(job_queue_max),
+      .events_i       (events),
       .gap_set_o      (gap_set),
       .irq_o          (irq)
   );
@@ -71,6 +84,24 @@ module iw_gate_csr_tb;
     end
     $display("MEASURED gate-x-csr unknown control outputs %0d over %0d clocks after reset", errors,
              CheckClocks);
+
+    // Random bus and status traffic, only to measure the simulation speed. The outputs are
+    // folded into a sum that is printed, so that no simulator drops the logic as unused.
+    for (int unsigned clock = 0; clock < ActiveClocks; clock++) begin
+      @(negedge clk);
+      sum = {sum[$high(sum)-1:0], sum[$high(sum)]} ^
+          {prdata, pready, pslverr, cfg, restart, epoch, gap_set, irq};
+      paddr = ApbAddrW'($urandom);
+      psel = 1'($urandom);
+      penable = psel && 1'($urandom);
+      pwrite = 1'($urandom);
+      pwdata = $urandom;
+      plan = {NumCarriers{$urandom}};
+      sync_status = {NumCarriers{$urandom}};
+      noise_var = {NumCarriers{$urandom}};
+      events = {NumCarriers{$urandom}};
+    end
+    if (ActiveClocks > 0) $display("output sum %h after %0d active clocks", sum, ActiveClocks);
     if (errors == 0) $display("RESULT tb PASS");
     else $display("RESULT tb FAIL");
     $finish;
