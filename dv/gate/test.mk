@@ -42,15 +42,16 @@ gate-x-eq:
 
 # The one-carrier top-level test on the netlist of make synth. Yosys reads the cell functions from
 # Liberty and flattens the design, so that Verilator sees plain gates and flops, while the SRAM
-# macros stay as instances of the PDK's functional models.
+# macros stay as instances of the PDK's functional models. The SRAM models are read with
+# FUNCTIONAL defined because Yosys does not parse their timing branch.
 GATE_TOP_NETLIST ?= $(BUILD)/syn/orfs/results/ihp-sg13g2/iw_ofdm_rx/full/1_2_yosys.v
 GATE_TOP_BUILD := $(GATE_BUILD)/top
 GATE_TOP_FLAT := $(GATE_TOP_BUILD)/iw_ofdm_rx_flat.v
 GATE_TOP_SIM := $(GATE_TOP_BUILD)/obj/Viw_top_tb
 GATE_TOP_YOSYS = read_liberty -ignore_miss_func $(GATE_LIB); \
-  read_verilog -lib $(wildcard $(GATE_SRAM)/RM_IHPSG13_*x*.v); \
-  read_verilog $(GATE_TOP_NETLIST); hierarchy -top iw_ofdm_rx; flatten; \
-  write_verilog -noattr $(GATE_TOP_FLAT)
+  read_verilog -DFUNCTIONAL -lib $(wildcard $(GATE_SRAM)/RM_IHPSG13_*x*.v); \
+  read_verilog $(GATE_TOP_NETLIST); hierarchy -top iw_ofdm_rx; \
+  setattr -mod -unset keep_hierarchy; flatten; write_verilog -noattr $(GATE_TOP_FLAT)
 
 gate-top-netlist:
 	@test -f $(GATE_TOP_NETLIST) || \
