@@ -95,13 +95,14 @@ proc groups_of {instance} {
   return $groups
 }
 
-# cells
+# cells with a function, leaving out fill, decap, tap and antenna cells
 array set cells {}
 array set macros {}
 array set members {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if {[$master isFiller] || [string match "*TAP*" [$master getName]]} {
+  if {[$master isFiller] || [$master getType] in {CORE_SPACER CORE_WELLTAP CORE_ANTENNACELL}
+      || [string match sg13g2_decap_* [$master getName]]} {
     continue
   }
   set name [string map {\\ ""} [$inst getName]]
