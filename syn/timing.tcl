@@ -157,7 +157,7 @@ foreach path_end $ends {
   foreach group $groups {
     if {![info exists worst($group)] || $slack < $worst($group)} {
       set worst($group) $slack
-      set worst_end($group) $end_name
+      set worst_end($group) "$end_name from $start_name"
       set worst_pin($group) $end_pin
     }
     incr endpoints($group)
@@ -201,7 +201,7 @@ proc ns {seconds} {
 
 # per group, the design first
 set rows [concat [list $top] [lsort [lsearch -all -inline -not -exact [array names cells] $top]]]
-puts $report "group cells macros worst_setup_slack_ns endpoints failing worst_endpoint"
+puts $report "group cells macros worst_setup_slack_ns endpoints failing worst_endpoint from startpoint"
 foreach group $rows {
   set count_endpoints [expr {[info exists endpoints($group)] ? $endpoints($group) : 0}]
   set count_failing [expr {[info exists failing($group)] ? $failing($group) : 0}]
