@@ -61,7 +61,8 @@ set missing {}
 foreach port [get_ports *] {
   set name [get_full_name $port]
   set direction [expr {[get_property $port direction] == "input" ? "input" : "output"}]
-  if {[lsearch -exact $clocks $name] >= 0} {
+  set bterm [sta::sta_to_db_port $port]
+  if {[lsearch -exact $clocks $name] >= 0 || [$bterm getSigType] in {POWER GROUND}} {
     continue
   }
   foreach bound {min max} {
