@@ -1,5 +1,4 @@
-# Keeps the units and their direct submodules as modules, so that the reports can give cells and
-# slack per submodule. slang names each instance's module name$top.path, which gives the path.
+# units and their direct submodules kept as modules, for the reports per submodule
 set top $::env(DESIGN_NAME)
 if {$top == "iw_ofdm_rx"} {
   set parents {}
@@ -10,7 +9,7 @@ if {$top == "iw_ofdm_rx"} {
   set parents [list ""]
 }
 
-# instance paths below the top
+# instance paths below the top, which slang puts in each module name as name$top.path
 set modules [tee -q -s result.string select -list-mod =*]
 set path_module [dict create]
 foreach module $modules {
