@@ -296,6 +296,14 @@ undoes the common phase, the slips and the fractional drift between the two
 symbols. The grid value is G(g) = (1 - w) P_e e^(j 2 pi theta_e) +
 w P_l e^(j 2 pi theta_l).
 
+The setup of a data job is pipelined over nine clocks, counted from the clock
+that takes the queue head until the job waits for the read phase of the
+symbol memory. The queue head is registered when it is taken, and its slot
+is checked and Phi_n is looked up in the next clock. The four pilot phases
+then pass three steps, one phase per clock: the pilot symbols m_e and m_l
+with their stamp blocks, the lookups of their Phi, W and stamps, and the
+differences and weights.
+
 Frequency interpolation
 ~~~~~~~~~~~~~~~~~~~~~~~
 

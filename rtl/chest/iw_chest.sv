@@ -99,7 +99,7 @@ module iw_chest
   logic ref_start;
   carrier_t ref_carrier;
   logic [FrameW-1:0] ref_frame;
-  carrier_t look_carrier;
+  carrier_t [LookCopies-1:0] look_carrier;
   logic [1:0][FrameW-1:0] look_frame;
   logic [1:0][3:0] look_meta;
   logic [1:0][2:0] look_group;

@@ -13,7 +13,7 @@ module iw_chest_engine
     input  job_t                                       job_i,
     output logic                                       job_pop_o,
     // job setup lookups
-    output carrier_t                                   look_carrier_o,
+    output carrier_t     [ LookCopies-1:0]             look_carrier_o,
     output logic         [            1:0][FrameW-1:0] look_frame_o,
     output logic         [            1:0][       3:0] look_meta_o,
     output logic         [            1:0][       2:0] look_group_o,
@@ -47,7 +47,7 @@ module iw_chest_engine
   // window at 3 j + GridLat; bin v is filtered at v + FirAt and its re is
   // loaded at v + LoadAt
   localparam int unsigned CordicLat = CordicIter + 1;
-  localparam int unsigned GridLat = CordicLat + 3;
+  localparam int unsigned GridLat = CordicLat + 4;
   localparam int unsigned FirAt = GridLat + 11;
   localparam int unsigned FirLat = 4;
   localparam int unsigned LoadAt = FirAt + FirLat - 1;
@@ -67,6 +67,7 @@ module iw_chest_engine
 
   typedef enum logic [2:0] {
     StIdle,
+    StCheck,
     StLoad,
     StSetup,
     StAlign,
@@ -80,7 +81,7 @@ module iw_chest_engine
   logic [DataIdxW-1:0] ndata_q;
   logic [NoiseW-1:0] noise_q;
   phase_t phase_n_q;
-  logic [1:0] setup_r_q;
+  logic [2:0] setup_r_q;
   logic [TimeW-1:0] time_q;
 
   // per pilot phase: weights in quarters, block parity, rotation
@@ -89,49 +90,130 @@ module iw_chest_engine
   phase_t dphase_early_q[4], dphase_late_q[4];
   logic signed [WinOffW-1:0] dwin_early_q[4], dwin_late_q[4];
 
-  // setup of pilot phase r
+  // setup of pilot phase r, three stages: indices, lookups, differences
+  localparam logic [2:0] SetupEnd = 3'd5;
+
+  logic setup_index, setup_look, setup_diff;
+
+  assign setup_index = (state_q == StSetup) && !setup_r_q[2];
+  assign setup_look  = (state_q == StSetup) && (setup_r_q != 3'd0) && (setup_r_q != SetupEnd);
+  assign setup_diff  = (state_q == StSetup) && (setup_r_q >= 3'd2);
+
+  // stage 1: pilot symbols and stamp blocks
   logic [1:0] delta;
   logic signed [DataIdxW+1:0] early_m, late_m;
   logic early_ref;
-  logic early_ok, late_ok;
   logic [BlockW-1:0] early_block, late_block;
 
-  assign delta = job_q.data_index[1:0] - setup_r_q;
+  assign delta = job_q.data_index[1:0] - setup_r_q[1:0];
   assign early_m = (DataIdxW + 2)'(job_q.data_index) - (DataIdxW + 2)'(delta);
   assign late_m = early_m + (DataIdxW + 2)'(4);
   assign early_ref = early_m < 0;
   assign early_block = early_ref ? '0 : BlockW'(early_m >>> 2) + 1'b1;
   assign late_block = BlockW'(late_m >>> 2) + 1'b1;
 
-  always_comb begin
-    look_carrier_o = job_i.carrier;
-    look_frame_o = '0;
-    look_meta_o = '0;
-    look_group_o = '0;
-    look_slot_o = job_i.slot;
-    if (state_q == StLoad || state_q == StIdle) begin
-      look_frame_o[0] = job_i.frame;
-      look_meta_o[0]  = {1'b0, job_i.data_index[2:0]};
-    end else begin
-      look_carrier_o = job_q.carrier;
-      look_slot_o = job_q.slot;
-      look_frame_o[0] = job_q.frame;
-      look_frame_o[1] = job_q.frame;
-      look_meta_o[0] = early_ref ? 4'(MetaRef) : {1'b0, early_m[2:0]};
-      look_meta_o[1] = {1'b0, late_m[2:0]};
-      look_group_o[0] = {early_ref ? 1'b1 : early_m[2], setup_r_q};
-      look_group_o[1] = {late_m[2], setup_r_q};
+  logic [1:0] index_r_q, index_delta_q;
+  logic [1:0][3:0] index_meta_q;
+  logic [1:0][2:0] index_group_q;
+  logic [BlockW-1:0] index_early_block_q, index_late_block_q;
+  logic index_late_in_q;
+
+  always_ff @(posedge clk_i) begin
+    if (setup_index) begin
+      index_r_q <= setup_r_q[1:0];
+      index_delta_q <= delta;
+      index_meta_q[0] <= early_ref ? 4'(MetaRef) : {1'b0, early_m[2:0]};
+      index_meta_q[1] <= {1'b0, late_m[2:0]};
+      index_group_q[0] <= {early_ref ? 1'b1 : early_m[2], setup_r_q[1:0]};
+      index_group_q[1] <= {late_m[2], setup_r_q[1:0]};
+      index_early_block_q <= early_block;
+      index_late_block_q <= late_block;
+      index_late_in_q <= (delta != 2'd0) && (late_m < (DataIdxW + 2)'(ndata_q));
     end
   end
 
+  // stage 2: phase, offset and stamp lookups
+  logic early_ok, late_ok;
+
   assign early_ok = stamp_i[0].valid && (stamp_i[0].frame == job_q.frame) &&
-                    (stamp_i[0].block == early_block);
-  assign late_ok = (delta != 2'd0) && (late_m < (DataIdxW + 2)'(ndata_q)) && stamp_i[1].valid &&
-                   (stamp_i[1].frame == job_q.frame) && (stamp_i[1].block == late_block);
+                    (stamp_i[0].block == index_early_block_q);
+  assign late_ok = index_late_in_q && stamp_i[1].valid && (stamp_i[1].frame == job_q.frame) &&
+                   (stamp_i[1].block == index_late_block_q);
+
+  logic [1:0] look_r_q, look_delta_q;
+  logic look_block_early_q, look_block_late_q;
+  meta_t look_meta_q[2];
+  logic look_early_ok_q, look_late_ok_q;
+
+  always_ff @(posedge clk_i) begin
+    if (setup_look) begin
+      look_r_q <= index_r_q;
+      look_delta_q <= index_delta_q;
+      look_block_early_q <= index_group_q[0][2];
+      look_block_late_q <= index_group_q[1][2];
+      look_meta_q[0] <= meta_i[0];
+      look_meta_q[1] <= meta_i[1];
+      look_early_ok_q <= early_ok;
+      look_late_ok_q <= late_ok;
+    end
+  end
+
+  // the lookup carrier is held in several copies, because each lookup tree puts it on
+  // hundreds of select inputs. the copies differ in reset, enable or source, so synthesis
+  // keeps them apart
+  carrier_t carrier_pop_q, carrier_idle_q, carrier_idle_reset_q;
+  carrier_t carrier_check_q, carrier_check_reset_q, carrier_load_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StIdle && job_valid_i) begin
+      carrier_pop_q <= job_i.carrier;
+    end
+    if (state_q == StIdle) begin
+      carrier_idle_q <= job_i.carrier;
+    end
+    if (state_q == StCheck) begin
+      carrier_check_q <= job_q.carrier;
+    end
+    if (state_q == StLoad) begin
+      carrier_load_q <= job_q.carrier;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carrier_idle_reset_q  <= '0;
+      carrier_check_reset_q <= '0;
+    end else begin
+      if (state_q == StIdle) begin
+        carrier_idle_reset_q <= job_i.carrier;
+      end
+      if (state_q == StCheck) begin
+        carrier_check_reset_q <= job_q.carrier;
+      end
+    end
+  end
+
+  always_comb begin
+    look_carrier_o[LookMetaPhase0] = carrier_pop_q;
+    look_carrier_o[LookMetaWin0] = carrier_idle_reset_q;
+    look_carrier_o[LookMetaPhase1] = carrier_idle_q;
+    look_carrier_o[LookMetaWin1] = carrier_load_q;
+    look_carrier_o[LookStamp0] = carrier_check_q;
+    look_carrier_o[LookStamp1] = carrier_check_reset_q;
+    look_carrier_o[LookSlot] = job_q.carrier;
+    look_slot_o = job_q.slot;
+    look_frame_o[0] = job_q.frame;
+    look_frame_o[1] = job_q.frame;
+    look_meta_o = index_meta_q;
+    look_group_o = index_group_q;
+    if (state_q == StCheck) begin
+      look_meta_o[0] = {1'b0, job_q.data_index[2:0]};
+    end
+  end
 
   // job start
   logic job_live;
-  assign job_live = job_valid_i && (job_i.epoch == epoch_i[job_i.carrier]) && slot_valid_i;
+  assign job_live = job_valid_i && (job_i.epoch == epoch_i[job_i.carrier]);
 
   always_comb begin
     state_d   = state_q;
@@ -140,12 +222,13 @@ module iw_chest_engine
       StIdle: begin
         if (job_valid_i) begin
           job_pop_o = 1'b1;
-          state_d   = job_live ? StLoad : StIdle;
+          state_d   = job_live ? StCheck : StIdle;
         end
       end
+      StCheck: state_d = slot_valid_i ? StLoad : StIdle;
       StLoad:  state_d = job_q.ref_job ? StAlign : StSetup;
       StSetup: begin
-        if (setup_r_q == 2'd3) begin
+        if (setup_r_q == SetupEnd) begin
           state_d = StAlign;
         end
       end
@@ -181,10 +264,12 @@ module iw_chest_engine
     end else begin
       state_q <= state_d;
       if (state_q == StIdle && job_valid_i) begin
-        job_q <= job_i;
-        set_q <= cfg_i[job_i.carrier].interp_set;
+        job_q   <= job_i;
+        set_q   <= cfg_i[job_i.carrier].interp_set;
         ndata_q <= cfg_i[job_i.carrier].n_data;
         noise_q <= noise_var_i[job_i.carrier];
+      end
+      if (state_q == StCheck) begin
         phase_n_q <= meta_i[0].phase;
       end
       setup_r_q <= (state_q == StSetup) ? setup_r_q + 1'b1 : '0;
@@ -196,27 +281,27 @@ module iw_chest_engine
   assign ref_carrier_o = job_q.carrier;
   assign ref_frame_o   = job_q.frame;
 
-  // weights and rotations of pilot phase r
+  // stage 3: weights, rotations and offset differences
   always_ff @(posedge clk_i) begin
-    if (state_q == StSetup) begin
-      block_early_q[setup_r_q] <= early_ref ? 1'b1 : early_m[2];
-      block_late_q[setup_r_q] <= late_m[2];
-      dphase_early_q[setup_r_q] <= phase_n_q - meta_i[0].phase;
-      dphase_late_q[setup_r_q] <= phase_n_q - meta_i[1].phase;
-      dwin_early_q[setup_r_q] <= job_q.win_offset - meta_i[0].win_offset;
-      dwin_late_q[setup_r_q] <= job_q.win_offset - meta_i[1].win_offset;
-      if (early_ok && late_ok) begin
-        weight_early_q[setup_r_q] <= 3'd4 - 3'(delta);
-        weight_late_q[setup_r_q]  <= 3'(delta);
-      end else if (early_ok) begin
-        weight_early_q[setup_r_q] <= 3'd4;
-        weight_late_q[setup_r_q]  <= 3'd0;
-      end else if (late_ok) begin
-        weight_early_q[setup_r_q] <= 3'd0;
-        weight_late_q[setup_r_q]  <= 3'd4;
+    if (setup_diff) begin
+      block_early_q[look_r_q] <= look_block_early_q;
+      block_late_q[look_r_q] <= look_block_late_q;
+      dphase_early_q[look_r_q] <= phase_n_q - look_meta_q[0].phase;
+      dphase_late_q[look_r_q] <= phase_n_q - look_meta_q[1].phase;
+      dwin_early_q[look_r_q] <= job_q.win_offset - look_meta_q[0].win_offset;
+      dwin_late_q[look_r_q] <= job_q.win_offset - look_meta_q[1].win_offset;
+      if (look_early_ok_q && look_late_ok_q) begin
+        weight_early_q[look_r_q] <= 3'd4 - 3'(look_delta_q);
+        weight_late_q[look_r_q]  <= 3'(look_delta_q);
+      end else if (look_early_ok_q) begin
+        weight_early_q[look_r_q] <= 3'd4;
+        weight_late_q[look_r_q]  <= 3'd0;
+      end else if (look_late_ok_q) begin
+        weight_early_q[look_r_q] <= 3'd0;
+        weight_late_q[look_r_q]  <= 3'd4;
       end else begin
-        weight_early_q[setup_r_q] <= 3'd0;
-        weight_late_q[setup_r_q]  <= 3'd0;
+        weight_early_q[look_r_q] <= 3'd0;
+        weight_late_q[look_r_q]  <= 3'd0;
       end
     end
   end
@@ -282,16 +367,35 @@ module iw_chest_engine
     s0_ramp   <= 26'(grid_k_q) * 26'(issue_late ? dwin_late_q[issue_r] : dwin_early_q[issue_r]);
   end
 
-  // stage s1: weighted pilot and angle into the rotator, shared with the reference job
-  logic signed [PilotW-1:0] pilot_re, pilot_im;
-  logic signed [PilotW-1:0] weighted_re, weighted_im;
-  phase_t data_angle;
+  // stage s1: pilot and angle
+  // the pilot is registered straight from the table, because the macro's output delay
+  // leaves no room for the weighting and the pre-rotation in the same clock
+  logic s1_valid, s1_late;
+  logic [2:0] s1_weight;
+  logic signed [PilotW-1:0] s1_pilot_re, s1_pilot_im;
+  phase_t s1_angle;
 
-  assign pilot_re = s0_pilot ? PilotW'(table_rdata_i.re) : '0;
-  assign pilot_im = s0_pilot ? PilotW'(table_rdata_i.im) : '0;
-  assign weighted_re = PilotW'(s0_weight) * pilot_re;
-  assign weighted_im = PilotW'(s0_weight) * pilot_im;
-  assign data_angle = s0_dphase + phase_t'((s0_ramp + 26'sd2) >>> 2);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= s0_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_late <= s0_late;
+    s1_weight <= s0_weight;
+    s1_pilot_re <= s0_pilot ? PilotW'(table_rdata_i.re) : '0;
+    s1_pilot_im <= s0_pilot ? PilotW'(table_rdata_i.im) : '0;
+    s1_angle <= s0_dphase + phase_t'((s0_ramp + 26'sd2) >>> 2);
+  end
+
+  // stage s2: weighted pilot into the rotator, shared with the reference job
+  logic signed [PilotW-1:0] weighted_re, weighted_im;
+
+  assign weighted_re = PilotW'(s1_weight) * s1_pilot_re;
+  assign weighted_im = PilotW'(s1_weight) * s1_pilot_im;
 
   // reference bins, u = v - q'
   logic ref_bin_valid;
@@ -319,11 +423,11 @@ module iw_chest_engine
       rot_angle = ZcAngle[ref_grid_q[7:0]];
       rot_side = {2'b10, ref_grid_q[7:0]};
     end else begin
-      rot_valid = s0_valid;
+      rot_valid = s1_valid;
       rot_x = RotW'(weighted_re);
       rot_y = RotW'(weighted_im);
-      rot_angle = data_angle;
-      rot_side = {1'b0, s0_late, 8'd0};
+      rot_angle = s1_angle;
+      rot_side = {1'b0, s1_late, 8'd0};
     end
   end
 

@@ -18,7 +18,7 @@ module iw_chest_jobs
     input  carrier_t                                ref_carrier_i,
     input  logic      [     FrameW-1:0]             ref_frame_i,
     // lookups for the job setup
-    input  carrier_t                                look_carrier_i,
+    input  carrier_t  [ LookCopies-1:0]             look_carrier_i,
     input  logic      [            1:0][FrameW-1:0] look_frame_i,
     input  logic      [            1:0][       3:0] look_meta_i,
     input  logic      [            1:0][       2:0] look_group_i,
@@ -266,11 +266,16 @@ module iw_chest_jobs
   // lookups
   always_comb begin
     for (int l = 0; l < 2; l++) begin
-      meta_o[l] = meta_q[look_carrier_i][look_frame_i[l][0]][look_meta_i[l]];
-      stamp_o[l] = stamp_q[look_carrier_i][look_frame_i[l][0]][look_group_i[l][2]][look_group_i[l][1:0]];
+      stamp_o[l] = stamp_q[look_carrier_i[LookStamp0+l]][look_frame_i[l][0]][look_group_i[l][2]][look_group_i[l][1:0]];
     end
   end
-  assign slot_valid_o = slot_valid_q[look_carrier_i][look_slot_i];
+  assign meta_o[0].phase = meta_q[look_carrier_i[LookMetaPhase0]][look_frame_i[0][0]][look_meta_i[0]].phase;
+  assign meta_o[0].win_offset =
+      meta_q[look_carrier_i[LookMetaWin0]][look_frame_i[0][0]][look_meta_i[0]].win_offset;
+  assign meta_o[1].phase = meta_q[look_carrier_i[LookMetaPhase1]][look_frame_i[1][0]][look_meta_i[1]].phase;
+  assign meta_o[1].win_offset =
+      meta_q[look_carrier_i[LookMetaWin1]][look_frame_i[1][0]][look_meta_i[1]].win_offset;
+  assign slot_valid_o = slot_valid_q[look_carrier_i[LookSlot]][look_slot_i];
 
   `IW_ASSERT(queue_no_overflow_a, !((data_push || ref_from_pending) && full))
   `IW_ASSERT(queue_count_a, count_q <= (QueuePtrW + 1)'(QueueDepth))

@@ -26,6 +26,9 @@ module iw_chest_meas
   localparam int unsigned AccW = CordicW;
   localparam int unsigned FifoDepth = 4;
   localparam logic signed [16:0] TwoMagGain = 17'sd48334;
+  localparam logic signed [8:0] TwoMagGainHigh = 9'(TwoMagGain >>> 8);
+  localparam logic signed [8:0] TwoMagGainLow = 9'(TwoMagGain & 17'sd255);
+  localparam int unsigned MagProductW = CordicW + 9;
   localparam logic signed [17:0] RefDelayGain = 18'sd87381;
   localparam logic signed [11:0] SlopeGain = 12'sd706;
 
@@ -180,7 +183,8 @@ module iw_chest_meas
   logic copy_read_q;
   logic [3:0] copy_index_q;
   carrier_t copy_carrier_q;
-  logic [2:0] copy_set_q;
+  // the read address counts beside copy_step_q, so the step never drives the read decode
+  logic [6:0] copy_raddr_q;
 
   assign prev_we = (cp1_valid_q && cur_live_q) || copy_read_q;
   assign prev_waddr = (cp1_valid_q && cur_live_q) ? {cur_q.carrier, cp1_index_q} : {copy_carrier_q, copy_index_q};
@@ -190,7 +194,7 @@ module iw_chest_meas
   logic copy_go;
   assign copy_go = copy_active_q && !cp_take && (copy_step_q < 5'd16);
   assign capture_re = copy_go;
-  assign capture_raddr = 7'(32'(copy_set_q) * 16 + 32'(copy_step_q));
+  assign capture_raddr = copy_raddr_q;
 
   // the result may come before r's done event is through, so it waits for it
   rsearch_t rsearch_q;
@@ -230,7 +234,7 @@ module iw_chest_meas
       copy_read_q <= 1'b0;
       copy_index_q <= '0;
       copy_carrier_q <= '0;
-      copy_set_q <= '0;
+      copy_raddr_q <= '0;
     end else begin
       copy_read_q  <= copy_go;
       copy_index_q <= copy_step_q[3:0];
@@ -238,9 +242,10 @@ module iw_chest_meas
         copy_active_q <= 1'b1;
         copy_step_q <= '0;
         copy_carrier_q <= rsearch_q.carrier;
-        copy_set_q <= 3'(shift_offset >> 1);
+        copy_raddr_q <= {3'(shift_offset >> 1), 4'd0};
       end else if (copy_go) begin
-        copy_step_q <= copy_step_q + 1'b1;
+        copy_step_q  <= copy_step_q + 1'b1;
+        copy_raddr_q <= copy_raddr_q + 1'b1;
       end else if (copy_active_q && (copy_step_q == 5'd16) && !copy_read_q) begin
         copy_active_q <= 1'b0;
       end
@@ -344,7 +349,7 @@ module iw_chest_meas
   ref_sum_t ref_pending_q;
   logic rotate_upper_q;
   phase_t angle_upper_q, angle_lower_q, angle_sum_q;
-  logic signed [CordicW-1:0] magnitude_q;
+  logic signed [MagProductW-1:0] magnitude_high_q, magnitude_low_q;
   logic signed [AccW:0] sum_total_re, sum_total_im;
 
   assign sum_total_re = (AccW + 1)'(upper_re_q) + (AccW + 1)'(lower_re_q);
@@ -469,7 +474,10 @@ module iw_chest_meas
         StVectorLower: angle_lower_q <= cordic_angle_out;
         StVectorSum: begin
           angle_sum_q <= cordic_angle_out;
-          magnitude_q <= cordic_x_out;
+          // the magnitude gain product is split in two bytes here and summed in StFinish,
+          // to keep a 34x17 multiply out of a single clock
+          magnitude_high_q <= MagProductW'(cordic_x_out) * MagProductW'(TwoMagGainHigh);
+          magnitude_low_q <= MagProductW'(cordic_x_out) * MagProductW'(TwoMagGainLow);
         end
         StVectorRef: angle_sum_q <= cordic_angle_out;
         default: ;
@@ -513,6 +521,8 @@ module iw_chest_meas
   logic [EnergyW+16:0] two_magnitude_q;
   logic signed [EnergyW+2:0] pair_noise;
   logic [NoiseW+1:0] pair_noise_q;
+  logic [NoiseW+1:0] noise_old_q;
+  logic [EnergyW-1:0] prev_energy_q;
   phase_t phase_now;
   phase_t slope;
 
@@ -525,15 +535,19 @@ module iw_chest_meas
   always_ff @(posedge clk_i) begin
     if (state_q == StFinish) begin
       shift_distance_q <= 17'(done_info_q.bin_shift) * 17'(distance);
-      slope_product_q  <= 29'(signed'(slope)) * 29'(SlopeGain);
-      two_magnitude_q  <= (EnergyW + 17)'(magnitude_q) * (EnergyW + 17)'(TwoMagGain);
+      slope_product_q <= 29'(signed'(slope)) * 29'(SlopeGain);
+      prev_energy_q <= done_prev.energy;
+      two_magnitude_q  <= ((EnergyW + 17)'(magnitude_high_q) <<< 8) + (EnergyW + 17)'(magnitude_low_q);
     end
     if (state_q == StFinish2) begin
       pair_noise_q <= (pair_noise < 0) ? '0 : (NoiseW + 2)'(pair_noise >>> 5);
+      // a restart in this clock zeroes the average but also sets noise_fresh_q, so the copy
+      // taken here is never used stale
+      noise_old_q  <= noise_q[done_info_q.carrier];
     end
   end
 
-  assign pair_noise = (EnergyW + 3)'(energy_q) + (EnergyW + 3)'(done_prev.energy) -
+  assign pair_noise = (EnergyW + 3)'(energy_q) + (EnergyW + 3)'(prev_energy_q) -
                       (EnergyW + 3)'(two_magnitude_q >> 8);
 
   always_comb begin
@@ -555,10 +569,9 @@ module iw_chest_meas
   assign finish = (state_q == StFinish3) && (done_info_q.epoch == epoch_i[done_info_q.carrier]) &&
                   !restart_i[done_info_q.carrier];
   assign noise_update = finish && measured && !(done_info_q.data_index == '0);
-  assign noise_step = (NoiseW + 3)'(pair_noise_q) - (NoiseW + 3)'(noise_q[done_info_q.carrier]) +
-                      (NoiseW + 3)'(8);
+  assign noise_step = (NoiseW + 3)'(pair_noise_q) - (NoiseW + 3)'(noise_old_q) + (NoiseW + 3)'(8);
   assign noise_delta = noise_step >>> 4;
-  assign noise_next = signed'({1'b0, noise_q[done_info_q.carrier]}) + noise_delta;
+  assign noise_next = signed'({1'b0, noise_old_q}) + noise_delta;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

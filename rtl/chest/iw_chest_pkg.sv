@@ -19,6 +19,16 @@ package iw_chest_pkg;
   localparam int unsigned EnergyW = 38;
   localparam int unsigned RefSumW = 42;
 
+  // copies of the job setup lookup carrier
+  localparam int unsigned LookMetaPhase0 = 0;
+  localparam int unsigned LookMetaWin0 = 1;
+  localparam int unsigned LookMetaPhase1 = 2;
+  localparam int unsigned LookStamp0 = 3;
+  localparam int unsigned LookStamp1 = 4;
+  localparam int unsigned LookSlot = 5;
+  localparam int unsigned LookMetaWin1 = 6;
+  localparam int unsigned LookCopies = 7;
+
   // slot base addresses inside a carrier's 2,048 words
   function automatic logic [10:0] slot_base(logic [SlotW-1:0] slot);
     return 11'(32'(slot) * SlotWords);
