@@ -45,6 +45,12 @@ CASES = {
     # restart of carrier 1 in mid traffic while carrier 0 keeps running
     "restart": dict(carriers=[0, 1], n_data=4, frames=4, snr_db=None, eps=0.0, ppm=0.0, q=0,
                     interp_set=1, seed=5, restart={1: 13}),
+    # carrier 3 restarted while its reference job runs; its next r lands right after carrier
+    # 2's, so the two reference jobs run back to back, and carrier 2's sum arrives just after
+    # carrier 0's symbol starts
+    "refsum": dict(carriers=[0, 1, 2, 3], n_data=3, frames=4, snr_db=None, eps=0.0, ppm=0.0, q=0,
+                   interp_set=2, seed=7, offsets={0: 200, 1: 1227, 2: 2420, 3: 3444},
+                   restart={3: 2}, restart_in_data_job=False),
     # every interpolation set on a short channel
     "sets": dict(carriers=[0, 1, 2, 3], n_data=4, frames=3, snr_db=None, eps=0.0, ppm=0.0, q=0,
                  interp_set=[0, 1, 2, 3], seed=6),
@@ -52,6 +58,7 @@ CASES = {
 
 # estimation error limits in dB
 LIMITS = {"basic": -40.0, "full": -30.0, "drift": -38.0, "rfail": -38.0, "restart": -38.0,
+          "refsum": -38.0,
           "sets": [-33.0, -38.0, -40.0, -35.0]}
 
 
@@ -153,7 +160,10 @@ def gen(case_name, out_dir):
     for c in p["carriers"]:
         h = channel(rng, c)
         expect["noise"][c] = sigma2
-        start = 200 + c * 1024 + (0 if aligned else 37 * c)
+        if "offsets" in p:
+            start = p["offsets"][c]
+        else:
+            start = 200 + c * 1024 + (0 if aligned else 37 * c)
         epoch = 1
         phase = rng.random()
         slip = 0
@@ -167,9 +177,10 @@ def gen(case_name, out_dir):
             frame, pos = divmod(n, p["n_data"] + 2)
             if restart_at is not None and n == restart_at + 1:
                 # restart while the job triggered by the symbol before the cut one runs
-                restart_cycle = start + (restart_at - 1) * CLOCKS_PER_SYMBOL + 1200
+                restart_cycle = start + (restart_at - 1) * CLOCKS_PER_SYMBOL + p.get("restart_delay", 1200)
                 events.append((restart_cycle, "X", [c, epoch + 1]))
-                expect["restart_cycle"] = [c, epoch, restart_cycle]
+                if p.get("restart_in_data_job", True):
+                    expect["restart_cycle"] = [c, epoch, restart_cycle]
                 epoch += 1
             if restart_at is not None and restart_at < n < restart_at + 3:
                 continue
@@ -298,7 +309,7 @@ def check(case_name, out_dir, log):
         jobs[-1]["re"].append(r)
     got = [list(j["key"]) for j in jobs]
     want = [j for j in expect["jobs"]]
-    if case_name == "restart":
+    if data["restart"]:
         # queued jobs of the restarted carrier's old epoch may be discarded
         restarted = [int(k) for k in data["restart"]]
         need = [j for j in want if not (j[0] in restarted and j[1] == 1)]
@@ -411,6 +422,12 @@ def check(case_name, out_dir, log):
         if worst_delay > (40 if phase_limit > 40 else 8):
             failures.append(f"delay change {worst_delay} too large")
     want_ref = expect["ref"]
+    if data["restart"]:
+        # a reference sum of a restarted carrier's old epoch may be cut by the restart
+        restarted = [int(k) for k in data["restart"]]
+        got_keys = [(x[1], x[2]) for x in ref_meas]
+        want_ref = [w for w in want_ref if not (w[0] in restarted and w[1] == 1) or
+                    (w[0], w[1]) in got_keys]
     if len(ref_meas) != len(want_ref):
         failures.append(f"reference measurements: got {len(ref_meas)} want {len(want_ref)}")
     worst_ref = 0
