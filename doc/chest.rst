@@ -221,6 +221,16 @@ reads -16.0 (-4,096).
 Two meas_o pulses never fall in one clock, and a measurement of a stale epoch
 is not sent.
 
+The CORDIC serves, in this order of priority, the continual-pilot rotations,
+the measurement of a written symbol and the reference sum. The reference sum
+waits in a one-entry register and is taken in the first clock in which the
+CORDIC is idle, no rotation waits and no measurement is pending. Continual
+pilots are at least 39 bins apart and a rotation takes 18 clocks, so at most
+one rotation waits behind the one in progress, and a measurement takes about
+65 clocks. The sum therefore waits about 100 clocks at most, far less than the
+804 clocks that separate two reference sums when two reference jobs run back
+to back. It does not wait for the end of a symbol that is being written.
+
 Noise variance
 ~~~~~~~~~~~~~~
 
@@ -377,6 +387,13 @@ stale epoch are discarded where they arrive. A job that is already running
 for the output finishes (iw_eq may have admitted it). Its slot is not
 rewritten while it runs, because the restarted carrier writes its first new
 symbol at least one symbol period later, and the slot pointer is not reset.
+
+The engine compares a job's epoch with the carrier's current epoch when it
+takes the job from the queue and again in the next clock, before the job sets
+any stamp, so a restart in the clock after the pop drops the job. A reference
+job whose carrier restarts while it runs goes on to its end but writes no
+pilot and sends no sum. A reference sum that already waits when its carrier
+restarts is vectored and sends nothing.
 
 Memory ports
 ------------

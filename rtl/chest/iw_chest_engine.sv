@@ -211,9 +211,11 @@ module iw_chest_engine
     end
   end
 
-  // job start
-  logic job_live;
+  // job start; the epoch is checked again after the pop, so that a restart in the
+  // clock after it drops the job before it sets stamps
+  logic job_live, job_current;
   assign job_live = job_valid_i && (job_i.epoch == epoch_i[job_i.carrier]);
+  assign job_current = job_q.epoch == epoch_i[job_q.carrier];
 
   always_comb begin
     state_d   = state_q;
@@ -225,7 +227,7 @@ module iw_chest_engine
           state_d   = job_live ? StCheck : StIdle;
         end
       end
-      StCheck: state_d = slot_valid_i ? StLoad : StIdle;
+      StCheck: state_d = (slot_valid_i && job_current) ? StLoad : StIdle;
       StLoad:  state_d = job_q.ref_job ? StAlign : StSetup;
       StSetup: begin
         if (setup_r_q == SetupEnd) begin
@@ -667,7 +669,7 @@ module iw_chest_engine
     if (!rst_ni) begin
       table_we_o <= 1'b0;
     end else begin
-      table_we_o <= ref_run && ref_out;
+      table_we_o <= ref_run && ref_out && job_current;
     end
   end
 
@@ -721,7 +723,7 @@ module iw_chest_engine
     if (!rst_ni) begin
       ref_sum_o <= '0;
     end else begin
-      ref_sum_o.valid <= ref_run && (time_q == TimeW'(RefEnd));
+      ref_sum_o.valid <= ref_run && (time_q == TimeW'(RefEnd)) && job_current;
       ref_sum_o.carrier <= job_q.carrier;
       ref_sum_o.epoch <= job_q.epoch;
       ref_sum_o.re <= CordicW'(ref_acc_re_q >>> 8);

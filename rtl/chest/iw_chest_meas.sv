@@ -53,7 +53,6 @@ module iw_chest_meas
   // symbol being written
   sym_info_t cur_q;
   logic cur_live_q;
-  logic sym_active_q;
   logic pair_q, pair_ref_q;
   logic signed [WinOffW-1:0] dwin_q;
   logic [EnergyW-1:0] energy_q;
@@ -71,16 +70,10 @@ module iw_chest_meas
     if (!rst_ni) begin
       cur_q <= '0;
       cur_live_q <= 1'b0;
-      sym_active_q <= 1'b0;
       pair_q <= 1'b0;
       pair_ref_q <= 1'b0;
       dwin_q <= '0;
     end else begin
-      if (start_live) begin
-        sym_active_q <= 1'b1;
-      end else if (done_i.valid) begin
-        sym_active_q <= 1'b0;
-      end
       if (start_live) begin
         cur_q <= start_info;
         cur_live_q <= 1'b1;
@@ -381,7 +374,7 @@ module iw_chest_meas
           end else begin
             state_d = StFinish;
           end
-        end else if (ref_pending_q.valid && !sym_active_q && !done_pending_q) begin
+        end else if (ref_pending_q.valid && !done_pending_q) begin
           cordic_start = 1'b1;
           cordic_vector = 1'b1;
           cordic_x = ref_pending_q.re;
