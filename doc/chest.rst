@@ -196,6 +196,15 @@ of D0, because D0 is read with the new bin shift. On a failed check the
 previous bins are marked invalid, so D0 starts a new common phase (Phi = 0)
 and sends no measurement.
 
+Every carrier has its own capture, so the R symbols of other carriers may
+stream, back to back or at any alignment, before a carrier's search result
+arrives. The copy of the sixteen values takes at most about 50 clocks after
+the result is taken. The result must arrive before the carrier's D0 starts to
+stream, which is at least 3,831 clocks after R's last bin (one symbol period
+of 4,608 clocks less R's 777 bins). A later result leaves D0 without a
+previous symbol, as after a failed check. The next R of the same carrier, which
+overwrites the capture, comes a whole frame later.
+
 Measurements
 ~~~~~~~~~~~~
 
@@ -225,11 +234,14 @@ The CORDIC serves, in this order of priority, the continual-pilot rotations,
 the measurement of a written symbol and the reference sum. The reference sum
 waits in a one-entry register and is taken in the first clock in which the
 CORDIC is idle, no rotation waits and no measurement is pending. Continual
-pilots are at least 39 bins apart and a rotation takes 18 clocks, so at most
+pilots are at least 39 bins apart and a rotation takes 34 clocks, so at most
 one rotation waits behind the one in progress, and a measurement takes about
-65 clocks. The sum therefore waits about 100 clocks at most, far less than the
-804 clocks that separate two reference sums when two reference jobs run back
-to back. It does not wait for the end of a symbol that is being written.
+105 clocks. The sum therefore waits about 175 clocks at most, far less than
+the 804 clocks that separate two reference sums when two reference jobs run
+back to back. It does not wait for the end of a symbol that is being written.
+The measurement of a symbol ends at most about 175 clocks after its last bin
+(128 clocks were seen in the unit tests), before the next symbol can start
+247 clocks after it.
 
 Noise variance
 ~~~~~~~~~~~~~~
@@ -257,7 +269,8 @@ step turns the vector by half a turn when x < 0 (vectoring) or when the angle
 lies in [1/4, 3/4) turn (rotation), so the iterations converge. The products
 P_i are rounded by 6 bits before rotation and the band sums are shifted right
 by 2 bits before vectoring. Angles are exact to about 2^-14 turn. The gain of 1.6468 per pass
-is compensated where a magnitude is used.
+is compensated where a magnitude is used. Each iteration takes two clocks
+(shift, then add), so a pass occupies the CORDIC for 34 clocks.
 
 Jobs
 ----
@@ -414,13 +427,14 @@ Memory ports
      - job reads at most one per clock (two in three during a data job);
        one write per clock, reference job first, write side through the
        hold register
-   * - R capture, 80 x 32
+   * - continual-pilot store, 512 x 32
      - two-port
-     - written while R streams, read to copy the chosen shift
-   * - previous continual pilots, 64 x 32
-     - two-port
-     - one read and one later write per continual-pilot bin, copy writes
-       after a passed rsearch_i
+     - word {carrier, set, pilot}: sets 0 to 4 hold R's capture at the five
+       shifts, set 5 the previous continual pilots; one read per
+       continual-pilot bin, copy reads otherwise; writes from the capture
+       first, then the current pilot one clock after its read, then the
+       copy, whose word waits in a one-entry hold register when the port is
+       taken
 
 The symbol memory is read by the running job only. A job reads a slot that
 is not rewritten for at least two written symbols after its trigger, more than

@@ -25,33 +25,40 @@ module iw_chest_cordic_iter
   logic signed [Width-1:0] x_q, y_q;
   logic signed [15:0] z_q;
 
+  // an iteration takes two clocks, shift then add, so the barrel shift and the adder
+  // never share a clock
+  logic half_q;
+  logic toward_q;
+  logic signed [Width-1:0] x_shift_q, y_shift_q;
+
   // half-turn first step keeps the iterations inside their range
   logic flip;
   assign flip = vector_i ? x_i[Width-1] : (angle_i[15] ^ angle_i[14]);
 
   logic toward;
-  logic signed [Width-1:0] x_shift, y_shift;
-
-  assign toward  = vector_q ? (y_q < 0) : (z_q >= 0);
-  assign x_shift = x_q >>> iter_q;
-  assign y_shift = y_q >>> iter_q;
+  assign toward = vector_q ? (y_q < 0) : (z_q >= 0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q   <= 1'b0;
       done_o   <= 1'b0;
       iter_q   <= '0;
+      half_q   <= 1'b0;
       vector_q <= 1'b0;
     end else begin
-      done_o <= busy_q && (iter_q == 4'(CordicIter - 1));
+      done_o <= busy_q && half_q && (iter_q == 4'(CordicIter - 1));
       if (start_i) begin
         busy_q   <= 1'b1;
         iter_q   <= '0;
+        half_q   <= 1'b0;
         vector_q <= vector_i;
       end else if (busy_q) begin
-        iter_q <= iter_q + 1'b1;
-        if (iter_q == 4'(CordicIter - 1)) begin
-          busy_q <= 1'b0;
+        half_q <= !half_q;
+        if (half_q) begin
+          iter_q <= iter_q + 1'b1;
+          if (iter_q == 4'(CordicIter - 1)) begin
+            busy_q <= 1'b0;
+          end
         end
       end
     end
@@ -66,15 +73,19 @@ module iw_chest_cordic_iter
       end else begin
         z_q <= flip ? signed'(angle_i - 16'h8000) : signed'(angle_i);
       end
+    end else if (busy_q && !half_q) begin
+      x_shift_q <= x_q >>> iter_q;
+      y_shift_q <= y_q >>> iter_q;
+      toward_q  <= toward;
     end else if (busy_q) begin
       // rotation drives z to zero, vectoring drives y to zero
-      if (toward) begin
-        x_q <= x_q - y_shift;
-        y_q <= y_q + x_shift;
+      if (toward_q) begin
+        x_q <= x_q - y_shift_q;
+        y_q <= y_q + x_shift_q;
         z_q <= z_q - signed'(CordicAtan[iter_q]);
       end else begin
-        x_q <= x_q + y_shift;
-        y_q <= y_q - x_shift;
+        x_q <= x_q + y_shift_q;
+        y_q <= y_q - x_shift_q;
         z_q <= z_q + signed'(CordicAtan[iter_q]);
       end
     end

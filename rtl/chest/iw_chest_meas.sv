@@ -93,101 +93,116 @@ module iw_chest_meas
     end
   end
 
-  // previous continual pilots, 16 per carrier
-  logic prev_we, prev_re;
-  logic [5:0] prev_waddr, prev_raddr;
-  cplx_t prev_wdata, prev_rdata;
+  // continual pilot store: per carrier the previous pilots at set 5 and the r capture at
+  // sets 0 to 4 (shifts -4 to 4), so that every carrier keeps its own capture
+  localparam logic [2:0] PrevSet = 3'd5;
+
+  logic store_we, store_re;
+  logic [CaptureAddrW-1:0] store_waddr, store_raddr;
+  cplx_t store_wdata, store_rdata;
 
   iw_ram_2p #(
-      .Depth(NumCarriers * NumContPilots),
+      .Depth(2 ** CaptureAddrW),
       .Width($bits(cplx_t))
-  ) u_prev_ram (
+  ) u_store_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (prev_we),
-      .waddr_i(prev_waddr),
-      .wdata_i(prev_wdata),
-      .re_i   (prev_re),
-      .raddr_i(prev_raddr),
-      .rdata_o(prev_rdata)
+      .we_i   (store_we),
+      .waddr_i(store_waddr),
+      .wdata_i(store_wdata),
+      .re_i   (store_re),
+      .raddr_i(store_raddr),
+      .rdata_o(store_rdata)
   );
 
-  // r capture at five shifts
-  logic capture_re;
-  logic [6:0] capture_raddr;
-  cplx_t capture_rdata;
-
-  iw_ram_2p #(
-      .Depth(5 * NumContPilots),
-      .Width($bits(cplx_t))
-  ) u_capture_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (capture_i.valid),
-      .waddr_i(capture_i.addr),
-      .wdata_i(capture_i.data),
-      .re_i   (capture_re),
-      .raddr_i(capture_raddr),
-      .rdata_o(capture_rdata)
-  );
-
-  // continual pilot pipeline: read previous, products, angle
-  logic cp1_valid_q, cp2_valid_q;
-  logic [3:0] cp1_index_q, cp2_index_q;
-  cplx_t cp1_data_q;
+  // continual pilot pipeline: read previous, register, products, angle
+  logic cp1_valid_q, cpr_valid_q, cp2_valid_q;
+  logic [3:0] cp1_index_q, cpr_index_q, cp2_index_q;
+  cplx_t cp1_data_q, cpr_data_q, cpr_prev_q;
   logic signed [ProductW-1:0] cp2_rr_q, cp2_ii_q, cp2_ir_q, cp2_ri_q;
   logic [ProductW-1:0] cp2_energy_q;
   logic signed [25:0] cp2_ramp_q;
   logic cp_take;
+  logic cp_write;
 
-  assign cp_take = cp_i.valid && cur_live_q;
-  assign prev_re = cp_take;
-  assign prev_raddr = {cur_q.carrier, cp_i.index};
+  assign cp_take  = cp_i.valid && cur_live_q;
+  assign cp_write = cp1_valid_q && cur_live_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cp1_valid_q <= 1'b0;
+      cpr_valid_q <= 1'b0;
       cp2_valid_q <= 1'b0;
     end else begin
       cp1_valid_q <= cp_take;
-      cp2_valid_q <= cp1_valid_q && cur_live_q;
+      cpr_valid_q <= cp1_valid_q && cur_live_q;
+      cp2_valid_q <= cpr_valid_q && cur_live_q;
     end
   end
 
-  logic signed [10:0] cp1_k;
-  assign cp1_k = 11'(ContPilotV[cp1_index_q]) - 11'sd384;
+  logic signed [10:0] cpr_k;
+  assign cpr_k = 11'(ContPilotV[cpr_index_q]) - 11'sd384;
 
+  // the macro read is registered before the products, for its output delay
   always_ff @(posedge clk_i) begin
     cp1_index_q <= cp_i.index;
     cp1_data_q <= cp_i.data;
-    cp2_index_q <= cp1_index_q;
-    cp2_rr_q <= ProductW'(cp1_data_q.re) * ProductW'(prev_rdata.re);
-    cp2_ii_q <= ProductW'(cp1_data_q.im) * ProductW'(prev_rdata.im);
-    cp2_ir_q <= ProductW'(cp1_data_q.im) * ProductW'(prev_rdata.re);
-    cp2_ri_q <= ProductW'(cp1_data_q.re) * ProductW'(prev_rdata.im);
-    cp2_energy_q <= ProductW'(ProductW'(cp1_data_q.re) * ProductW'(cp1_data_q.re) +
-                              ProductW'(cp1_data_q.im) * ProductW'(cp1_data_q.im));
-    cp2_ramp_q <= 26'(cp1_k) * 26'(dwin_q);
+    cpr_index_q <= cp1_index_q;
+    cpr_data_q <= cp1_data_q;
+    cpr_prev_q <= store_rdata;
+    cp2_index_q <= cpr_index_q;
+    cp2_rr_q <= ProductW'(cpr_data_q.re) * ProductW'(cpr_prev_q.re);
+    cp2_ii_q <= ProductW'(cpr_data_q.im) * ProductW'(cpr_prev_q.im);
+    cp2_ir_q <= ProductW'(cpr_data_q.im) * ProductW'(cpr_prev_q.re);
+    cp2_ri_q <= ProductW'(cpr_data_q.re) * ProductW'(cpr_prev_q.im);
+    cp2_energy_q <= ProductW'(ProductW'(cpr_data_q.re) * ProductW'(cpr_data_q.re) +
+                              ProductW'(cpr_data_q.im) * ProductW'(cpr_data_q.im));
+    cp2_ramp_q <= 26'(cpr_k) * 26'(dwin_q);
   end
 
-  // current pilots become the previous ones; the r copy waits for a free port
+  // copy of the chosen r capture into the previous pilots
   logic copy_active_q;
   logic [4:0] copy_step_q;
   logic copy_read_q;
   logic [3:0] copy_index_q;
   carrier_t copy_carrier_q;
-  // the read address counts beside copy_step_q, so the step never drives the read decode
-  logic [6:0] copy_raddr_q;
-
-  assign prev_we = (cp1_valid_q && cur_live_q) || copy_read_q;
-  assign prev_waddr = (cp1_valid_q && cur_live_q) ? {cur_q.carrier, cp1_index_q} : {copy_carrier_q, copy_index_q};
-  assign prev_wdata = (cp1_valid_q && cur_live_q) ? cp1_data_q : capture_rdata;
-
-  // a copy read is only issued when the write port is free one clock later
+  logic [2:0] copy_set_q;
+  logic copy_hold_q;
+  logic [3:0] copy_hold_index_q;
+  cplx_t copy_hold_data_q;
   logic copy_go;
-  assign copy_go = copy_active_q && !cp_take && (copy_step_q < 5'd16);
-  assign capture_re = copy_go;
-  assign capture_raddr = copy_raddr_q;
+  logic copy_write;
+
+  // one write port: capture and current pilots first, a copy word that meets them waits
+  // in the hold register, and no copy read is issued while the hold register is full
+  assign copy_write = (copy_read_q || copy_hold_q) && !capture_i.valid && !cp_write;
+  assign copy_go = copy_active_q && !cp_take && !copy_hold_q && !(copy_read_q && !copy_write) &&
+                   (copy_step_q < 5'd16);
+
+  always_comb begin
+    store_we = 1'b1;
+    store_waddr = {cur_q.carrier, PrevSet, cp1_index_q};
+    store_wdata = cp1_data_q;
+    if (capture_i.valid) begin
+      store_waddr = capture_i.addr;
+      store_wdata = capture_i.data;
+    end else if (cp_write) begin
+      store_waddr = {cur_q.carrier, PrevSet, cp1_index_q};
+      store_wdata = cp1_data_q;
+    end else if (copy_hold_q) begin
+      store_waddr = {copy_carrier_q, PrevSet, copy_hold_index_q};
+      store_wdata = copy_hold_data_q;
+    end else if (copy_read_q) begin
+      store_waddr = {copy_carrier_q, PrevSet, copy_index_q};
+      store_wdata = store_rdata;
+    end else begin
+      store_we = 1'b0;
+    end
+  end
+
+  assign store_re = cp_take || copy_go;
+  assign store_raddr = cp_take ? {cur_q.carrier, PrevSet, cp_i.index} :
+                                 {copy_carrier_q, copy_set_q, copy_step_q[3:0]};
 
   // the result may come before r's done event is through, so it waits for it
   rsearch_t rsearch_q;
@@ -227,29 +242,42 @@ module iw_chest_meas
       copy_read_q <= 1'b0;
       copy_index_q <= '0;
       copy_carrier_q <= '0;
-      copy_raddr_q <= '0;
+      copy_set_q <= '0;
+      copy_hold_q <= 1'b0;
     end else begin
       copy_read_q  <= copy_go;
       copy_index_q <= copy_step_q[3:0];
+      if (copy_read_q && !copy_write) begin
+        copy_hold_q <= 1'b1;
+      end else if (copy_hold_q && copy_write) begin
+        copy_hold_q <= 1'b0;
+      end
       if (rsearch_live) begin
         copy_active_q <= 1'b1;
         copy_step_q <= '0;
         copy_carrier_q <= rsearch_q.carrier;
-        copy_raddr_q <= {3'(shift_offset >> 1), 4'd0};
+        copy_set_q <= 3'(shift_offset >> 1);
       end else if (copy_go) begin
-        copy_step_q  <= copy_step_q + 1'b1;
-        copy_raddr_q <= copy_raddr_q + 1'b1;
-      end else if (copy_active_q && (copy_step_q == 5'd16) && !copy_read_q) begin
+        copy_step_q <= copy_step_q + 1'b1;
+      end else if (copy_active_q && (copy_step_q == 5'd16) && !copy_read_q && !copy_hold_q) begin
         copy_active_q <= 1'b0;
       end
       if (copy_active_q && restart_i[copy_carrier_q]) begin
         copy_active_q <= 1'b0;
+        copy_hold_q   <= 1'b0;
       end
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (copy_read_q && !copy_write) begin
+      copy_hold_index_q <= copy_index_q;
+      copy_hold_data_q  <= store_rdata;
+    end
+  end
+
   logic copy_finish;
-  assign copy_finish = copy_active_q && (copy_step_q == 5'd16) && !copy_read_q &&
+  assign copy_finish = copy_active_q && (copy_step_q == 5'd16) && !copy_read_q && !copy_hold_q &&
                        !restart_i[copy_carrier_q];
 
   // rotation requests, products rounded by 6 bits
@@ -364,7 +392,7 @@ module iw_chest_meas
           cordic_y = CordicW'(fifo_q[0].im);
           cordic_angle = fifo_q[0].angle;
           state_d = StRotate;
-        end else if (done_pending_q && !cp1_valid_q && !cp2_valid_q) begin
+        end else if (done_pending_q && !cp1_valid_q && !cpr_valid_q && !cp2_valid_q) begin
           if (pair_q && (done_info_q.kind == SymD)) begin
             cordic_start = 1'b1;
             cordic_vector = 1'b1;
@@ -659,11 +687,15 @@ module iw_chest_meas
              !noise_update || noise_fresh_q[done_info_q.carrier] || !noise_next[NoiseW+2])
   `IW_ASSERT(rotation_fifo_no_overflow_a,
              !(fifo_push && !fifo_pop && (fifo_count_q == 3'(FifoDepth))))
+  `IW_ASSERT(measured_before_next_start_a, !(start_live && done_pending_q))
   `IW_ASSERT(done_not_lost_a, !(done_live && done_pending_q && (state_q != StFinish3)))
   `IW_ASSERT(ref_sum_not_lost_a, !(ref_sum_i.valid && ref_pending_q.valid && (state_q != StRefOut)))
   `IW_ASSERT(rsearch_not_lost_a, !(rsearch_i.valid && rsearch_q.valid && !rsearch_take))
-  `IW_ASSERT(capture_not_during_copy_a, !(capture_i.valid && copy_active_q))
-  `IW_ASSERT(prev_port_one_writer_a, !(cp1_valid_q && cur_live_q && copy_read_q))
+  `IW_ASSERT(capture_not_own_copy_a,
+             !(capture_i.valid && copy_active_q &&
+               (capture_i.addr[CaptureAddrW-1-:$bits(carrier_t)] == copy_carrier_q)))
+  `IW_ASSERT(store_capture_or_pilot_a, !(capture_i.valid && cp_write))
+  `IW_ASSERT(store_copy_hold_single_a, !(copy_hold_q && copy_read_q))
   `IW_ASSERT_KNOWN(meas_valid_known_a, meas_o.valid)
 
 endmodule

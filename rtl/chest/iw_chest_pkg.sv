@@ -65,10 +65,12 @@ package iw_chest_pkg;
     cplx_t data;
   } cp_evt_t;
 
-  // r continual pilots at the five candidate shifts
+  // r continual pilots at the five candidate shifts, {carrier, shift set, pilot}
+  localparam int unsigned CaptureAddrW = 9;
+
   typedef struct packed {
     logic valid;
-    logic [6:0] addr;
+    logic [CaptureAddrW-1:0] addr;
     cplx_t data;
   } capture_t;
 
