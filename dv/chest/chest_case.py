@@ -51,6 +51,10 @@ CASES = {
     "refsum": dict(carriers=[0, 1, 2, 3], n_data=3, frames=4, snr_db=None, eps=0.0, ppm=0.0, q=0,
                    interp_set=2, seed=7, offsets={0: 200, 1: 1227, 2: 2420, 3: 3444},
                    restart={3: 2}, restart_in_data_job=False),
+    # r symbols of carriers 0 and 1 transformed back to back, carrier 0's search result
+    # arriving while carrier 1's r streams
+    "rback": dict(carriers=[0, 1], n_data=4, frames=3, snr_db=None, eps=0.005, ppm=0.0, q=2,
+                  interp_set=1, seed=8, offsets={0: 200, 1: 1224}, rsearch_delay={0: 600}),
     # every interpolation set on a short channel
     "sets": dict(carriers=[0, 1, 2, 3], n_data=4, frames=3, snr_db=None, eps=0.0, ppm=0.0, q=0,
                  interp_set=[0, 1, 2, 3], seed=6),
@@ -58,7 +62,7 @@ CASES = {
 
 # estimation error limits in dB
 LIMITS = {"basic": -40.0, "full": -30.0, "drift": -38.0, "rfail": -38.0, "restart": -38.0,
-          "refsum": -38.0,
+          "refsum": -38.0, "rback": -38.0,
           "sets": [-33.0, -38.0, -40.0, -35.0]}
 
 
@@ -235,7 +239,8 @@ def gen(case_name, out_dir):
             if kind == KIND_R:
                 passed = not (frame in r_fail)
                 shift = p["q"] if first_frame else 0
-                events.append((end_cycle + 6, "S", [c, epoch, frame % 256, int(passed), shift]))
+                delay = p.get("rsearch_delay", {}).get(c, 6)
+                events.append((end_cycle + delay, "S", [c, epoch, frame % 256, int(passed), shift]))
                 if passed and not cut:
                     grid = 1 + 3 * np.arange(256)
                     pil = np.array([stored_q[u + shift + 4] for u in grid]) * np.conj(ZC[grid])
