@@ -98,11 +98,11 @@ module iw_chest_meas
   localparam logic [2:0] PrevSet = 3'd5;
 
   logic store_we, store_re;
-  logic [CaptureAddrW-1:0] store_waddr, store_raddr;
+  logic [StoreAddrW-1:0] store_waddr, store_raddr;
   cplx_t store_wdata, store_rdata;
 
   iw_ram_2p #(
-      .Depth(2 ** CaptureAddrW),
+      .Depth(2 ** StoreAddrW),
       .Width($bits(cplx_t))
   ) u_store_ram (
       .clk_i  (clk_i),
@@ -184,7 +184,7 @@ module iw_chest_meas
     store_waddr = {cur_q.carrier, PrevSet, cp1_index_q};
     store_wdata = cp1_data_q;
     if (capture_i.valid) begin
-      store_waddr = capture_i.addr;
+      store_waddr = {cur_q.carrier, capture_i.addr};
       store_wdata = capture_i.data;
     end else if (cp_write) begin
       store_waddr = {cur_q.carrier, PrevSet, cp1_index_q};
@@ -693,7 +693,7 @@ module iw_chest_meas
   `IW_ASSERT(rsearch_not_lost_a, !(rsearch_i.valid && rsearch_q.valid && !rsearch_take))
   `IW_ASSERT(capture_not_own_copy_a,
              !(capture_i.valid && copy_active_q &&
-               (capture_i.addr[CaptureAddrW-1-:$bits(carrier_t)] == copy_carrier_q)))
+               (cur_q.carrier == copy_carrier_q)))
   `IW_ASSERT(store_capture_or_pilot_a, !(capture_i.valid && cp_write))
   `IW_ASSERT(store_copy_hold_single_a, !(copy_hold_q && copy_read_q))
   `IW_ASSERT_KNOWN(meas_valid_known_a, meas_o.valid)

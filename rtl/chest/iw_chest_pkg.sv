@@ -65,14 +65,15 @@ package iw_chest_pkg;
     cplx_t data;
   } cp_evt_t;
 
-  // r continual pilots at the five candidate shifts, {carrier, shift set, pilot}
-  localparam int unsigned CaptureAddrW = 9;
-
+  // r continual pilots at the five candidate shifts, {shift set, pilot}
   typedef struct packed {
     logic valid;
-    logic [CaptureAddrW-1:0] addr;
+    logic [6:0] addr;
     cplx_t data;
   } capture_t;
+
+  // continual pilot store, {carrier, set, pilot}
+  localparam int unsigned StoreAddrW = 9;
 
   // job queue entry
   typedef struct packed {

@@ -201,7 +201,7 @@ module iw_chest_write
 
   logic cp_valid_q, capture_valid_q;
   logic [3:0] cp_out_index_q;
-  logic [CaptureAddrW-1:0] capture_addr_q;
+  logic [6:0] capture_addr_q;
   cplx_t pilot_bin_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -216,7 +216,7 @@ module iw_chest_write
 
   always_ff @(posedge clk_i) begin
     cp_out_index_q <= cp_index_now;
-    capture_addr_q <= {cur_d.carrier, 3'(cp_match - 4'd1), cp_index_now};
+    capture_addr_q <= 7'((32'(cp_match) - 1) * 16 + 32'(cp_index_now));
     pilot_bin_q <= bin_q.data;
   end
 
