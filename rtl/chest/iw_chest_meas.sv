@@ -128,17 +128,68 @@ module iw_chest_meas
   assign cp_take  = cp_i.valid && cur_live_q;
   assign cp_write = cp1_valid_q && cur_live_q;
 
+  // the six products of a pilot share one multiplier over six clocks, because continual
+  // pilots are at least 39 bins apart
+  localparam logic [2:0] MulSteps = 3'd6;
+
+  logic [2:0] mul_step_q;
+  logic mul_busy;
+  logic signed [SampleW-1:0] mul_a, mul_b;
+  logic signed [ProductW-1:0] mul_product;
+  logic signed [ProductW-1:0] energy_re_q;
+
+  assign mul_busy = mul_step_q != '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cp1_valid_q <= 1'b0;
       cpr_valid_q <= 1'b0;
       cp2_valid_q <= 1'b0;
+      mul_step_q  <= '0;
     end else begin
       cp1_valid_q <= cp_take;
       cpr_valid_q <= cp1_valid_q && cur_live_q;
-      cp2_valid_q <= cpr_valid_q && cur_live_q;
+      cp2_valid_q <= (mul_step_q == MulSteps) && cur_live_q;
+      if (cpr_valid_q && cur_live_q) begin
+        mul_step_q <= 3'd1;
+      end else if (mul_step_q == MulSteps || !cur_live_q) begin
+        mul_step_q <= '0;
+      end else if (mul_busy) begin
+        mul_step_q <= mul_step_q + 1'b1;
+      end
     end
   end
+
+  always_comb begin
+    case (mul_step_q)
+      3'd1: begin
+        mul_a = cpr_data_q.re;
+        mul_b = cpr_prev_q.re;
+      end
+      3'd2: begin
+        mul_a = cpr_data_q.im;
+        mul_b = cpr_prev_q.im;
+      end
+      3'd3: begin
+        mul_a = cpr_data_q.im;
+        mul_b = cpr_prev_q.re;
+      end
+      3'd4: begin
+        mul_a = cpr_data_q.re;
+        mul_b = cpr_prev_q.im;
+      end
+      3'd5: begin
+        mul_a = cpr_data_q.re;
+        mul_b = cpr_data_q.re;
+      end
+      default: begin
+        mul_a = cpr_data_q.im;
+        mul_b = cpr_data_q.im;
+      end
+    endcase
+  end
+
+  assign mul_product = ProductW'(mul_a) * ProductW'(mul_b);
 
   logic signed [10:0] cpr_k;
   assign cpr_k = 11'(ContPilotV[cpr_index_q]) - 11'sd384;
@@ -146,18 +197,25 @@ module iw_chest_meas
   // the macro read is registered before the products, for its output delay
   always_ff @(posedge clk_i) begin
     cp1_index_q <= cp_i.index;
-    cp1_data_q <= cp_i.data;
-    cpr_index_q <= cp1_index_q;
-    cpr_data_q <= cp1_data_q;
-    cpr_prev_q <= store_rdata;
-    cp2_index_q <= cpr_index_q;
-    cp2_rr_q <= ProductW'(cpr_data_q.re) * ProductW'(cpr_prev_q.re);
-    cp2_ii_q <= ProductW'(cpr_data_q.im) * ProductW'(cpr_prev_q.im);
-    cp2_ir_q <= ProductW'(cpr_data_q.im) * ProductW'(cpr_prev_q.re);
-    cp2_ri_q <= ProductW'(cpr_data_q.re) * ProductW'(cpr_prev_q.im);
-    cp2_energy_q <= ProductW'(ProductW'(cpr_data_q.re) * ProductW'(cpr_data_q.re) +
-                              ProductW'(cpr_data_q.im) * ProductW'(cpr_data_q.im));
-    cp2_ramp_q <= 26'(cpr_k) * 26'(dwin_q);
+    cp1_data_q  <= cp_i.data;
+    if (cp1_valid_q) begin
+      cpr_index_q <= cp1_index_q;
+      cpr_data_q  <= cp1_data_q;
+      cpr_prev_q  <= store_rdata;
+    end
+    if (cpr_valid_q) begin
+      cp2_index_q <= cpr_index_q;
+      cp2_ramp_q  <= 26'(cpr_k) * 26'(dwin_q);
+    end
+    case (mul_step_q)
+      3'd1: cp2_rr_q <= mul_product;
+      3'd2: cp2_ii_q <= mul_product;
+      3'd3: cp2_ir_q <= mul_product;
+      3'd4: cp2_ri_q <= mul_product;
+      3'd5: energy_re_q <= mul_product;
+      3'd6: cp2_energy_q <= ProductW'(energy_re_q + mul_product);
+      default: ;
+    endcase
   end
 
   // copy of the chosen r capture into the previous pilots
@@ -392,7 +450,7 @@ module iw_chest_meas
           cordic_y = CordicW'(fifo_q[0].im);
           cordic_angle = fifo_q[0].angle;
           state_d = StRotate;
-        end else if (done_pending_q && !cp1_valid_q && !cpr_valid_q && !cp2_valid_q) begin
+        end else if (done_pending_q && !cp1_valid_q && !cpr_valid_q && !mul_busy && !cp2_valid_q) begin
           if (pair_q && (done_info_q.kind == SymD)) begin
             cordic_start = 1'b1;
             cordic_vector = 1'b1;
@@ -688,6 +746,7 @@ module iw_chest_meas
   `IW_ASSERT(rotation_fifo_no_overflow_a,
              !(fifo_push && !fifo_pop && (fifo_count_q == 3'(FifoDepth))))
   `IW_ASSERT(measured_before_next_start_a, !(start_live && done_pending_q))
+  `IW_ASSERT(multiplier_free_a, !(cpr_valid_q && cur_live_q && mul_busy))
   `IW_ASSERT(done_not_lost_a, !(done_live && done_pending_q && (state_q != StFinish3)))
   `IW_ASSERT(ref_sum_not_lost_a, !(ref_sum_i.valid && ref_pending_q.valid && (state_q != StRefOut)))
   `IW_ASSERT(rsearch_not_lost_a, !(rsearch_i.valid && rsearch_q.valid && !rsearch_take))
