@@ -239,9 +239,11 @@ one rotation waits behind the one in progress, and a measurement takes about
 105 clocks. The sum therefore waits about 175 clocks at most, far less than
 the 804 clocks that separate two reference sums when two reference jobs run
 back to back. It does not wait for the end of a symbol that is being written.
-The measurement of a symbol ends at most about 175 clocks after its last bin
-(128 clocks were seen in the unit tests), before the next symbol can start
-247 clocks after it.
+The measurement of a symbol ends at most about 180 clocks after its last bin
+(134 clocks were seen in the chest unit tests), before the next symbol can
+start 247 clocks after it. The six products of a continual pilot (four for
+P_i and two for the energy) share one multiplier over six clocks, which the
+spacing of the continual pilots leaves room for.
 
 Noise variance
 ~~~~~~~~~~~~~~
