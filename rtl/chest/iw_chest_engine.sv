@@ -417,13 +417,34 @@ module iw_chest_engine
   logic signed [RotW-1:0] out_x, out_y;
   logic [9:0] out_side;
 
+  // reference bins are registered before the rotator, because the symbol macro's output
+  // delay leaves no room for the pre-rotation in the same clock
+  logic ref_rot_valid_q;
+  cplx_t ref_rot_bin_q;
+  phase_t ref_rot_angle_q;
+  logic [7:0] ref_rot_grid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_rot_valid_q <= 1'b0;
+    end else begin
+      ref_rot_valid_q <= ref_run && ref_is_grid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ref_rot_bin_q   <= ref_bin;
+    ref_rot_angle_q <= ZcAngle[ref_grid_q[7:0]];
+    ref_rot_grid_q  <= ref_grid_q[7:0];
+  end
+
   always_comb begin
     if (ref_run) begin
-      rot_valid = ref_is_grid;
-      rot_x = RotW'(ref_bin.re);
-      rot_y = RotW'(ref_bin.im);
-      rot_angle = ZcAngle[ref_grid_q[7:0]];
-      rot_side = {2'b10, ref_grid_q[7:0]};
+      rot_valid = ref_rot_valid_q;
+      rot_x = RotW'(ref_rot_bin_q.re);
+      rot_y = RotW'(ref_rot_bin_q.im);
+      rot_angle = ref_rot_angle_q;
+      rot_side = {2'b10, ref_rot_grid_q};
     end else begin
       rot_valid = s1_valid;
       rot_x = RotW'(weighted_re);
@@ -683,7 +704,7 @@ module iw_chest_engine
   cplx_t ref_prev_q;
   logic  ref_have_prev_q;
   logic  ref_prod_valid_q;
-  logic signed [2*SampleW:0] ref_prod_re_q, ref_prod_im_q;
+  logic signed [2*SampleW-1:0] ref_rr_q, ref_ii_q, ref_ir_q, ref_ri_q;
   logic signed [RefSumW-1:0] ref_acc_re_q, ref_acc_im_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -703,8 +724,8 @@ module iw_chest_engine
         ref_have_prev_q <= 1'b1;
       end
       if (ref_prod_valid_q) begin
-        ref_acc_re_q <= ref_acc_re_q + RefSumW'(ref_prod_re_q);
-        ref_acc_im_q <= ref_acc_im_q + RefSumW'(ref_prod_im_q);
+        ref_acc_re_q <= ref_acc_re_q + RefSumW'(ref_rr_q) + RefSumW'(ref_ii_q);
+        ref_acc_im_q <= ref_acc_im_q + RefSumW'(ref_ir_q) - RefSumW'(ref_ri_q);
       end
     end
   end
@@ -712,10 +733,10 @@ module iw_chest_engine
   always_ff @(posedge clk_i) begin
     if (table_we_o) begin
       ref_prev_q <= table_wdata_o;
-      ref_prod_re_q <= (2 * SampleW + 1)'(table_wdata_o.re) * (2 * SampleW + 1)'(ref_prev_q.re) +
-                       (2 * SampleW + 1)'(table_wdata_o.im) * (2 * SampleW + 1)'(ref_prev_q.im);
-      ref_prod_im_q <= (2 * SampleW + 1)'(table_wdata_o.im) * (2 * SampleW + 1)'(ref_prev_q.re) -
-                       (2 * SampleW + 1)'(table_wdata_o.re) * (2 * SampleW + 1)'(ref_prev_q.im);
+      ref_rr_q <= (2 * SampleW)'(table_wdata_o.re) * (2 * SampleW)'(ref_prev_q.re);
+      ref_ii_q <= (2 * SampleW)'(table_wdata_o.im) * (2 * SampleW)'(ref_prev_q.im);
+      ref_ir_q <= (2 * SampleW)'(table_wdata_o.im) * (2 * SampleW)'(ref_prev_q.re);
+      ref_ri_q <= (2 * SampleW)'(table_wdata_o.re) * (2 * SampleW)'(ref_prev_q.im);
     end
   end
 

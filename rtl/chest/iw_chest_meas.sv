@@ -128,15 +128,16 @@ module iw_chest_meas
   assign cp_take  = cp_i.valid && cur_live_q;
   assign cp_write = cp1_valid_q && cur_live_q;
 
-  // the six products of a pilot share one multiplier over six clocks, because continual
-  // pilots are at least 39 bins apart
-  localparam logic [2:0] MulSteps = 3'd6;
+  // the six products of a pilot share one multiplier, because continual pilots are at
+  // least 39 bins apart. step k selects the operands of product k, product k - 1 is
+  // taken from registered operands, and the last step adds the two energy terms
+  localparam logic [3:0] MulSteps = 4'd8;
 
-  logic [2:0] mul_step_q;
+  logic [3:0] mul_step_q;
   logic mul_busy;
-  logic signed [SampleW-1:0] mul_a, mul_b;
+  logic signed [SampleW-1:0] mul_a, mul_b, mul_a_q, mul_b_q;
   logic signed [ProductW-1:0] mul_product;
-  logic signed [ProductW-1:0] energy_re_q;
+  logic signed [ProductW-1:0] energy_re_q, energy_im_q;
 
   assign mul_busy = mul_step_q != '0;
 
@@ -151,7 +152,7 @@ module iw_chest_meas
       cpr_valid_q <= cp1_valid_q && cur_live_q;
       cp2_valid_q <= (mul_step_q == MulSteps) && cur_live_q;
       if (cpr_valid_q && cur_live_q) begin
-        mul_step_q <= 3'd1;
+        mul_step_q <= 4'd1;
       end else if (mul_step_q == MulSteps || !cur_live_q) begin
         mul_step_q <= '0;
       end else if (mul_busy) begin
@@ -162,23 +163,23 @@ module iw_chest_meas
 
   always_comb begin
     case (mul_step_q)
-      3'd1: begin
+      4'd1: begin
         mul_a = cpr_data_q.re;
         mul_b = cpr_prev_q.re;
       end
-      3'd2: begin
+      4'd2: begin
         mul_a = cpr_data_q.im;
         mul_b = cpr_prev_q.im;
       end
-      3'd3: begin
+      4'd3: begin
         mul_a = cpr_data_q.im;
         mul_b = cpr_prev_q.re;
       end
-      3'd4: begin
+      4'd4: begin
         mul_a = cpr_data_q.re;
         mul_b = cpr_prev_q.im;
       end
-      3'd5: begin
+      4'd5: begin
         mul_a = cpr_data_q.re;
         mul_b = cpr_data_q.re;
       end
@@ -189,7 +190,7 @@ module iw_chest_meas
     endcase
   end
 
-  assign mul_product = ProductW'(mul_a) * ProductW'(mul_b);
+  assign mul_product = ProductW'(mul_a_q) * ProductW'(mul_b_q);
 
   logic signed [10:0] cpr_k;
   assign cpr_k = 11'(ContPilotV[cpr_index_q]) - 11'sd384;
@@ -207,13 +208,16 @@ module iw_chest_meas
       cp2_index_q <= cpr_index_q;
       cp2_ramp_q  <= 26'(cpr_k) * 26'(dwin_q);
     end
+    mul_a_q <= mul_a;
+    mul_b_q <= mul_b;
     case (mul_step_q)
-      3'd1: cp2_rr_q <= mul_product;
-      3'd2: cp2_ii_q <= mul_product;
-      3'd3: cp2_ir_q <= mul_product;
-      3'd4: cp2_ri_q <= mul_product;
-      3'd5: energy_re_q <= mul_product;
-      3'd6: cp2_energy_q <= ProductW'(energy_re_q + mul_product);
+      4'd2: cp2_rr_q <= mul_product;
+      4'd3: cp2_ii_q <= mul_product;
+      4'd4: cp2_ir_q <= mul_product;
+      4'd5: cp2_ri_q <= mul_product;
+      4'd6: energy_re_q <= mul_product;
+      4'd7: energy_im_q <= mul_product;
+      4'd8: cp2_energy_q <= ProductW'(energy_re_q + energy_im_q);
       default: ;
     endcase
   end
