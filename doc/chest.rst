@@ -242,8 +242,9 @@ back to back. It does not wait for the end of a symbol that is being written.
 The measurement of a symbol ends at most about 180 clocks after its last bin
 (134 clocks were seen in the chest unit tests), before the next symbol can
 start 247 clocks after it. The six products of a continual pilot (four for
-P_i and two for the energy) share one multiplier over six clocks, which the
-spacing of the continual pilots leaves room for.
+P_i and two for the energy) share one multiplier, one product per clock, and
+are complete eight clocks after the pilot's previous bins are read. The
+spacing of the continual pilots leaves room for that.
 
 Noise variance
 ~~~~~~~~~~~~~~
@@ -431,12 +432,12 @@ Memory ports
        hold register
    * - continual-pilot store, 512 x 32
      - two-port
-     - word {carrier, set, pilot}: sets 0 to 4 hold R's capture at the five
-       shifts, set 5 the previous continual pilots; one read per
-       continual-pilot bin, copy reads otherwise; writes from the capture
-       first, then the current pilot one clock after its read, then the
-       copy, whose word waits in a one-entry hold register when the port is
-       taken
+     - Word {carrier, set, pilot}. Sets 0 to 4 hold R's capture at the five
+       shifts and set 5 the previous continual pilots. The port reads once
+       per continual-pilot bin and serves the copy otherwise. Writes come
+       from the capture first, then from the current pilot one clock after
+       its read, then from the copy, whose word waits in a one-entry hold
+       register while the port is taken.
 
 The symbol memory is read by the running job only. A job reads a slot that
 is not rewritten for at least two written symbols after its trigger, more than
