@@ -207,6 +207,15 @@ of D0, because D0 is read with the new bin shift. On a failed check the
 previous bins are marked invalid, so D0 starts a new common phase (Phi = 0)
 and sends no measurement.
 
+Every carrier has its own capture, so the R symbols of other carriers may
+stream, back to back or at any alignment, before a carrier's search result
+arrives. The copy of the sixteen values takes at most about 50 clocks after
+the result is taken. The result must arrive before the carrier's D0 starts to
+stream, which is at least 3,831 clocks after R's last bin (one symbol period
+of 4,608 clocks less R's 777 bins). A later result leaves D0 without a
+previous symbol, as after a failed check. The next R of the same carrier, which
+overwrites the capture, comes a whole frame later.
+
 Measurements
 ~~~~~~~~~~~~
 
@@ -232,6 +241,22 @@ reads -16.0 (-4,096).
 
 Two meas_o pulses never fall in one clock, and a measurement of a stale epoch
 is not sent.
+
+The CORDIC serves, in this order of priority, the continual-pilot rotations,
+the measurement of a written symbol and the reference sum. The reference sum
+waits in a one-entry register and is taken in the first clock in which the
+CORDIC is idle, no rotation waits and no measurement is pending. Continual
+pilots are at least 39 bins apart and a rotation takes 34 clocks, so at most
+one rotation waits behind the one in progress, and a measurement takes about
+105 clocks. The sum therefore waits about 175 clocks at most, far less than
+the 804 clocks that separate two reference sums when two reference jobs run
+back to back. It does not wait for the end of a symbol that is being written.
+The measurement of a symbol ends at most about 180 clocks after its last bin
+(134 clocks were seen in the chest unit tests), before the next symbol can
+start 247 clocks after it. The six products of a continual pilot (four for
+P_i and two for the energy) share one multiplier, one product per clock, and
+are complete eight clocks after the pilot's previous bins are read. The
+spacing of the continual pilots leaves room for that.
 
 Noise variance
 ~~~~~~~~~~~~~~
@@ -259,7 +284,8 @@ step turns the vector by half a turn when x < 0 (vectoring) or when the angle
 lies in [1/4, 3/4) turn (rotation), so the iterations converge. The products
 P_i are rounded by 6 bits before rotation and the band sums are shifted right
 by 2 bits before vectoring. Angles are exact to about 2^-14 turn. The gain of 1.6468 per pass
-is compensated where a magnitude is used.
+is compensated where a magnitude is used. Each iteration takes two clocks
+(shift, then add), so a pass occupies the CORDIC for 34 clocks.
 
 Jobs
 ----
@@ -307,6 +333,14 @@ in 2^-16 turn with T in 8-fraction-bit samples and k_g = 3 g - 383, which
 undoes the common phase, the slips and the measured drift between the two
 symbols. The reference entry uses T of R. The grid value is
 G(g) = (1 - w) P_e e^(j 2 pi theta_e) + w P_l e^(j 2 pi theta_l).
+
+The setup of a data job is pipelined over nine clocks, counted from the clock
+that takes the queue head until the job waits for the read phase of the
+symbol memory. The queue head is registered when it is taken, and its slot
+is checked and Phi_n is looked up in the next clock. The four pilot phases
+then pass three steps, one phase per clock: the pilot symbols m_e and m_l
+with their stamp blocks, the lookups of their Phi, W and stamps, and the
+differences and weights.
 
 Frequency interpolation
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -382,6 +416,13 @@ for the output finishes (iw_eq may have admitted it). Its slot is not
 rewritten while it runs, because the restarted carrier writes its first new
 symbol at least one symbol period later, and the slot pointer is not reset.
 
+The engine compares a job's epoch with the carrier's current epoch when it
+takes the job from the queue and again in the next clock, before the job sets
+any stamp, so a restart in the clock after the pop drops the job. A reference
+job whose carrier restarts while it runs goes on to its end but writes no
+pilot and sends no sum. A reference sum that already waits when its carrier
+restarts is vectored and sends nothing.
+
 Memory ports
 ------------
 
@@ -401,13 +442,14 @@ Memory ports
      - job reads at most one per clock (two in three during a data job);
        one write per clock, reference job first, write side through the
        hold register
-   * - R capture, 80 x 32
+   * - continual-pilot store, 512 x 32
      - two-port
-     - written while R streams, read to copy the chosen shift
-   * - previous continual pilots, 64 x 32
-     - two-port
-     - one read and one later write per continual-pilot bin, copy writes
-       after a passed rsearch_i
+     - Word {carrier, set, pilot}. Sets 0 to 4 hold R's capture at the five
+       shifts and set 5 the previous continual pilots. The port reads once
+       per continual-pilot bin and serves the copy otherwise. Writes come
+       from the capture first, then from the current pilot one clock after
+       its read, then from the copy, whose word waits in a one-entry hold
+       register while the port is taken.
 
 The symbol memory is read by the running job only. A job reads a slot that
 is not rewritten for at least two written symbols after its trigger, more than

@@ -26,6 +26,9 @@ module iw_chest_meas
   localparam int unsigned AccW = CordicW;
   localparam int unsigned FifoDepth = 4;
   localparam logic signed [16:0] TwoMagGain = 17'sd48334;
+  localparam logic signed [8:0] TwoMagGainHigh = 9'(TwoMagGain >>> 8);
+  localparam logic signed [8:0] TwoMagGainLow = 9'(TwoMagGain & 17'sd255);
+  localparam int unsigned MagProductW = CordicW + 9;
   localparam logic signed [17:0] RefDelayGain = 18'sd87381;
   localparam logic signed [11:0] SlopeGain = 12'sd706;
 
@@ -51,7 +54,6 @@ module iw_chest_meas
   // symbol being written
   sym_info_t cur_q;
   logic cur_live_q;
-  logic sym_active_q;
   logic pair_q, pair_ref_q;
   logic signed [WinOffW-1:0] dwin_q;
   logic [EnergyW-1:0] energy_q;
@@ -69,16 +71,10 @@ module iw_chest_meas
     if (!rst_ni) begin
       cur_q <= '0;
       cur_live_q <= 1'b0;
-      sym_active_q <= 1'b0;
       pair_q <= 1'b0;
       pair_ref_q <= 1'b0;
       dwin_q <= '0;
     end else begin
-      if (start_live) begin
-        sym_active_q <= 1'b1;
-      end else if (done_i.valid) begin
-        sym_active_q <= 1'b0;
-      end
       if (start_live) begin
         cur_q <= start_info;
         cur_live_q <= 1'b1;
@@ -98,100 +94,178 @@ module iw_chest_meas
     end
   end
 
-  // previous continual pilots, 16 per carrier
-  logic prev_we, prev_re;
-  logic [5:0] prev_waddr, prev_raddr;
-  cplx_t prev_wdata, prev_rdata;
+  // continual pilot store: per carrier the previous pilots at set 5 and the r capture at
+  // sets 0 to 4 (shifts -4 to 4), so that every carrier keeps its own capture
+  localparam logic [2:0] PrevSet = 3'd5;
+
+  logic store_we, store_re;
+  logic [StoreAddrW-1:0] store_waddr, store_raddr;
+  cplx_t store_wdata, store_rdata;
 
   iw_ram_2p #(
-      .Depth(NumCarriers * NumContPilots),
+      .Depth(2 ** StoreAddrW),
       .Width($bits(cplx_t))
-  ) u_prev_ram (
+  ) u_store_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (prev_we),
-      .waddr_i(prev_waddr),
-      .wdata_i(prev_wdata),
-      .re_i   (prev_re),
-      .raddr_i(prev_raddr),
-      .rdata_o(prev_rdata)
+      .we_i   (store_we),
+      .waddr_i(store_waddr),
+      .wdata_i(store_wdata),
+      .re_i   (store_re),
+      .raddr_i(store_raddr),
+      .rdata_o(store_rdata)
   );
 
-  // r capture at five shifts
-  logic capture_re;
-  logic [6:0] capture_raddr;
-  cplx_t capture_rdata;
-
-  iw_ram_2p #(
-      .Depth(5 * NumContPilots),
-      .Width($bits(cplx_t))
-  ) u_capture_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (capture_i.valid),
-      .waddr_i(capture_i.addr),
-      .wdata_i(capture_i.data),
-      .re_i   (capture_re),
-      .raddr_i(capture_raddr),
-      .rdata_o(capture_rdata)
-  );
-
-  // continual pilot pipeline: read previous, products, angle
-  logic cp1_valid_q, cp2_valid_q;
-  logic [3:0] cp1_index_q, cp2_index_q;
-  cplx_t cp1_data_q;
+  // continual pilot pipeline: read previous, register, products, angle
+  logic cp1_valid_q, cpr_valid_q, cp2_valid_q;
+  logic [3:0] cp1_index_q, cpr_index_q, cp2_index_q;
+  cplx_t cp1_data_q, cpr_data_q, cpr_prev_q;
   logic signed [ProductW-1:0] cp2_rr_q, cp2_ii_q, cp2_ir_q, cp2_ri_q;
   logic [ProductW-1:0] cp2_energy_q;
   logic signed [25:0] cp2_ramp_q;
   logic cp_take;
+  logic cp_write;
 
-  assign cp_take = cp_i.valid && cur_live_q;
-  assign prev_re = cp_take;
-  assign prev_raddr = {cur_q.carrier, cp_i.index};
+  assign cp_take  = cp_i.valid && cur_live_q;
+  assign cp_write = cp1_valid_q && cur_live_q;
+
+  // the six products of a pilot share one multiplier, because continual pilots are at
+  // least 39 bins apart. step k selects the operands of product k, product k - 1 is
+  // taken from registered operands, and the last step adds the two energy terms
+  localparam logic [3:0] MulSteps = 4'd8;
+
+  logic [3:0] mul_step_q;
+  logic mul_busy;
+  logic signed [SampleW-1:0] mul_a, mul_b, mul_a_q, mul_b_q;
+  logic signed [ProductW-1:0] mul_product;
+  logic signed [ProductW-1:0] energy_re_q, energy_im_q;
+
+  assign mul_busy = mul_step_q != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cp1_valid_q <= 1'b0;
+      cpr_valid_q <= 1'b0;
       cp2_valid_q <= 1'b0;
+      mul_step_q  <= '0;
     end else begin
       cp1_valid_q <= cp_take;
-      cp2_valid_q <= cp1_valid_q && cur_live_q;
+      cpr_valid_q <= cp1_valid_q && cur_live_q;
+      cp2_valid_q <= (mul_step_q == MulSteps) && cur_live_q;
+      if (cpr_valid_q && cur_live_q) begin
+        mul_step_q <= 4'd1;
+      end else if (mul_step_q == MulSteps || !cur_live_q) begin
+        mul_step_q <= '0;
+      end else if (mul_busy) begin
+        mul_step_q <= mul_step_q + 1'b1;
+      end
     end
   end
 
-  logic signed [10:0] cp1_k;
-  assign cp1_k = 11'(ContPilotV[cp1_index_q]) - 11'sd384;
-
-  always_ff @(posedge clk_i) begin
-    cp1_index_q <= cp_i.index;
-    cp1_data_q <= cp_i.data;
-    cp2_index_q <= cp1_index_q;
-    cp2_rr_q <= ProductW'(cp1_data_q.re) * ProductW'(prev_rdata.re);
-    cp2_ii_q <= ProductW'(cp1_data_q.im) * ProductW'(prev_rdata.im);
-    cp2_ir_q <= ProductW'(cp1_data_q.im) * ProductW'(prev_rdata.re);
-    cp2_ri_q <= ProductW'(cp1_data_q.re) * ProductW'(prev_rdata.im);
-    cp2_energy_q <= ProductW'(ProductW'(cp1_data_q.re) * ProductW'(cp1_data_q.re) +
-                              ProductW'(cp1_data_q.im) * ProductW'(cp1_data_q.im));
-    cp2_ramp_q <= 26'(cp1_k) * 26'(dwin_q);
+  always_comb begin
+    case (mul_step_q)
+      4'd1: begin
+        mul_a = cpr_data_q.re;
+        mul_b = cpr_prev_q.re;
+      end
+      4'd2: begin
+        mul_a = cpr_data_q.im;
+        mul_b = cpr_prev_q.im;
+      end
+      4'd3: begin
+        mul_a = cpr_data_q.im;
+        mul_b = cpr_prev_q.re;
+      end
+      4'd4: begin
+        mul_a = cpr_data_q.re;
+        mul_b = cpr_prev_q.im;
+      end
+      4'd5: begin
+        mul_a = cpr_data_q.re;
+        mul_b = cpr_data_q.re;
+      end
+      default: begin
+        mul_a = cpr_data_q.im;
+        mul_b = cpr_data_q.im;
+      end
+    endcase
   end
 
-  // current pilots become the previous ones; the r copy waits for a free port
+  assign mul_product = ProductW'(mul_a_q) * ProductW'(mul_b_q);
+
+  logic signed [10:0] cpr_k;
+  assign cpr_k = 11'(ContPilotV[cpr_index_q]) - 11'sd384;
+
+  // the macro read is registered before the products, for its output delay
+  always_ff @(posedge clk_i) begin
+    cp1_index_q <= cp_i.index;
+    cp1_data_q  <= cp_i.data;
+    if (cp1_valid_q) begin
+      cpr_index_q <= cp1_index_q;
+      cpr_data_q  <= cp1_data_q;
+      cpr_prev_q  <= store_rdata;
+    end
+    if (cpr_valid_q) begin
+      cp2_index_q <= cpr_index_q;
+      cp2_ramp_q  <= 26'(cpr_k) * 26'(dwin_q);
+    end
+    mul_a_q <= mul_a;
+    mul_b_q <= mul_b;
+    case (mul_step_q)
+      4'd2: cp2_rr_q <= mul_product;
+      4'd3: cp2_ii_q <= mul_product;
+      4'd4: cp2_ir_q <= mul_product;
+      4'd5: cp2_ri_q <= mul_product;
+      4'd6: energy_re_q <= mul_product;
+      4'd7: energy_im_q <= mul_product;
+      4'd8: cp2_energy_q <= ProductW'(energy_re_q + energy_im_q);
+      default: ;
+    endcase
+  end
+
+  // copy of the chosen r capture into the previous pilots
   logic copy_active_q;
   logic [4:0] copy_step_q;
   logic copy_read_q;
   logic [3:0] copy_index_q;
   carrier_t copy_carrier_q;
   logic [2:0] copy_set_q;
-
-  assign prev_we = (cp1_valid_q && cur_live_q) || copy_read_q;
-  assign prev_waddr = (cp1_valid_q && cur_live_q) ? {cur_q.carrier, cp1_index_q} : {copy_carrier_q, copy_index_q};
-  assign prev_wdata = (cp1_valid_q && cur_live_q) ? cp1_data_q : capture_rdata;
-
-  // a copy read is only issued when the write port is free one clock later
+  logic copy_hold_q;
+  logic [3:0] copy_hold_index_q;
+  cplx_t copy_hold_data_q;
   logic copy_go;
-  assign copy_go = copy_active_q && !cp_take && (copy_step_q < 5'd16);
-  assign capture_re = copy_go;
-  assign capture_raddr = 7'(32'(copy_set_q) * 16 + 32'(copy_step_q));
+  logic copy_write;
+
+  // one write port: capture and current pilots first, a copy word that meets them waits
+  // in the hold register, and no copy read is issued while the hold register is full
+  assign copy_write = (copy_read_q || copy_hold_q) && !capture_i.valid && !cp_write;
+  assign copy_go = copy_active_q && !cp_take && !copy_hold_q && !(copy_read_q && !copy_write) &&
+                   (copy_step_q < 5'd16);
+
+  always_comb begin
+    store_we = 1'b1;
+    store_waddr = {cur_q.carrier, PrevSet, cp1_index_q};
+    store_wdata = cp1_data_q;
+    if (capture_i.valid) begin
+      store_waddr = {cur_q.carrier, capture_i.addr};
+      store_wdata = capture_i.data;
+    end else if (cp_write) begin
+      store_waddr = {cur_q.carrier, PrevSet, cp1_index_q};
+      store_wdata = cp1_data_q;
+    end else if (copy_hold_q) begin
+      store_waddr = {copy_carrier_q, PrevSet, copy_hold_index_q};
+      store_wdata = copy_hold_data_q;
+    end else if (copy_read_q) begin
+      store_waddr = {copy_carrier_q, PrevSet, copy_index_q};
+      store_wdata = store_rdata;
+    end else begin
+      store_we = 1'b0;
+    end
+  end
+
+  assign store_re = cp_take || copy_go;
+  assign store_raddr = cp_take ? {cur_q.carrier, PrevSet, cp_i.index} :
+                                 {copy_carrier_q, copy_set_q, copy_step_q[3:0]};
 
   // the result may come before r's done event is through, so it waits for it
   rsearch_t rsearch_q;
@@ -232,9 +306,15 @@ module iw_chest_meas
       copy_index_q <= '0;
       copy_carrier_q <= '0;
       copy_set_q <= '0;
+      copy_hold_q <= 1'b0;
     end else begin
       copy_read_q  <= copy_go;
       copy_index_q <= copy_step_q[3:0];
+      if (copy_read_q && !copy_write) begin
+        copy_hold_q <= 1'b1;
+      end else if (copy_hold_q && copy_write) begin
+        copy_hold_q <= 1'b0;
+      end
       if (rsearch_live) begin
         copy_active_q <= 1'b1;
         copy_step_q <= '0;
@@ -242,17 +322,25 @@ module iw_chest_meas
         copy_set_q <= 3'(shift_offset >> 1);
       end else if (copy_go) begin
         copy_step_q <= copy_step_q + 1'b1;
-      end else if (copy_active_q && (copy_step_q == 5'd16) && !copy_read_q) begin
+      end else if (copy_active_q && (copy_step_q == 5'd16) && !copy_read_q && !copy_hold_q) begin
         copy_active_q <= 1'b0;
       end
       if (copy_active_q && restart_i[copy_carrier_q]) begin
         copy_active_q <= 1'b0;
+        copy_hold_q   <= 1'b0;
       end
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (copy_read_q && !copy_write) begin
+      copy_hold_index_q <= copy_index_q;
+      copy_hold_data_q  <= store_rdata;
+    end
+  end
+
   logic copy_finish;
-  assign copy_finish = copy_active_q && (copy_step_q == 5'd16) && !copy_read_q &&
+  assign copy_finish = copy_active_q && (copy_step_q == 5'd16) && !copy_read_q && !copy_hold_q &&
                        !restart_i[copy_carrier_q];
 
   // rotation requests, products rounded by 6 bits
@@ -345,7 +433,7 @@ module iw_chest_meas
   ref_sum_t ref_pending_q;
   logic rotate_upper_q;
   phase_t angle_upper_q, angle_lower_q, angle_sum_q;
-  logic signed [CordicW-1:0] magnitude_q;
+  logic signed [MagProductW-1:0] magnitude_high_q, magnitude_low_q;
   logic signed [AccW:0] sum_total_re, sum_total_im;
 
   assign sum_total_re = (AccW + 1)'(upper_re_q) + (AccW + 1)'(lower_re_q);
@@ -367,7 +455,7 @@ module iw_chest_meas
           cordic_y = CordicW'(fifo_q[0].im);
           cordic_angle = fifo_q[0].angle;
           state_d = StRotate;
-        end else if (done_pending_q && !cp1_valid_q && !cp2_valid_q) begin
+        end else if (done_pending_q && !cp1_valid_q && !cpr_valid_q && !mul_busy && !cp2_valid_q) begin
           if (pair_q && (done_info_q.kind == SymD)) begin
             cordic_start = 1'b1;
             cordic_vector = 1'b1;
@@ -377,7 +465,7 @@ module iw_chest_meas
           end else begin
             state_d = StFinish;
           end
-        end else if (ref_pending_q.valid && !sym_active_q && !done_pending_q) begin
+        end else if (ref_pending_q.valid && !done_pending_q) begin
           cordic_start = 1'b1;
           cordic_vector = 1'b1;
           cordic_x = ref_pending_q.re;
@@ -470,7 +558,10 @@ module iw_chest_meas
         StVectorLower: angle_lower_q <= cordic_angle_out;
         StVectorSum: begin
           angle_sum_q <= cordic_angle_out;
-          magnitude_q <= cordic_x_out;
+          // the magnitude gain product is split in two bytes here and summed in StFinish,
+          // to keep a 34x17 multiply out of a single clock
+          magnitude_high_q <= MagProductW'(cordic_x_out) * MagProductW'(TwoMagGainHigh);
+          magnitude_low_q <= MagProductW'(cordic_x_out) * MagProductW'(TwoMagGainLow);
         end
         StVectorRef: angle_sum_q <= cordic_angle_out;
         default: ;
@@ -514,6 +605,8 @@ module iw_chest_meas
   logic [EnergyW+16:0] two_magnitude_q;
   logic signed [EnergyW+2:0] pair_noise;
   logic [NoiseW+1:0] pair_noise_q;
+  logic [NoiseW+1:0] noise_old_q;
+  logic [EnergyW-1:0] prev_energy_q;
   phase_t phase_now;
   phase_t slope;
   logic signed [WinOffW-1:0] delay_now;
@@ -529,15 +622,19 @@ module iw_chest_meas
   always_ff @(posedge clk_i) begin
     if (state_q == StFinish) begin
       shift_distance_q <= 17'(done_info_q.bin_shift) * 17'(distance);
-      slope_product_q  <= 29'(signed'(slope)) * 29'(SlopeGain);
-      two_magnitude_q  <= (EnergyW + 17)'(magnitude_q) * (EnergyW + 17)'(TwoMagGain);
+      slope_product_q <= 29'(signed'(slope)) * 29'(SlopeGain);
+      prev_energy_q <= done_prev.energy;
+      two_magnitude_q  <= ((EnergyW + 17)'(magnitude_high_q) <<< 8) + (EnergyW + 17)'(magnitude_low_q);
     end
     if (state_q == StFinish2) begin
       pair_noise_q <= (pair_noise < 0) ? '0 : (NoiseW + 2)'(pair_noise >>> 5);
+      // a restart in this clock zeroes the average but also sets noise_fresh_q, so the copy
+      // taken here is never used stale
+      noise_old_q  <= noise_q[done_info_q.carrier];
     end
   end
 
-  assign pair_noise = (EnergyW + 3)'(energy_q) + (EnergyW + 3)'(done_prev.energy) -
+  assign pair_noise = (EnergyW + 3)'(energy_q) + (EnergyW + 3)'(prev_energy_q) -
                       (EnergyW + 3)'(two_magnitude_q >> 8);
 
   // the tracked offset adds the measured delay change, so the pilots follow the signal's drift
@@ -563,10 +660,9 @@ module iw_chest_meas
   assign finish = (state_q == StFinish3) && (done_info_q.epoch == epoch_i[done_info_q.carrier]) &&
                   !restart_i[done_info_q.carrier];
   assign noise_update = finish && measured && !(done_info_q.data_index == '0);
-  assign noise_step = (NoiseW + 3)'(pair_noise_q) - (NoiseW + 3)'(noise_q[done_info_q.carrier]) +
-                      (NoiseW + 3)'(8);
+  assign noise_step = (NoiseW + 3)'(pair_noise_q) - (NoiseW + 3)'(noise_old_q) + (NoiseW + 3)'(8);
   assign noise_delta = noise_step >>> 4;
-  assign noise_next = signed'({1'b0, noise_q[done_info_q.carrier]}) + noise_delta;
+  assign noise_next = signed'({1'b0, noise_old_q}) + noise_delta;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -663,11 +759,16 @@ module iw_chest_meas
              !noise_update || noise_fresh_q[done_info_q.carrier] || !noise_next[NoiseW+2])
   `IW_ASSERT(rotation_fifo_no_overflow_a,
              !(fifo_push && !fifo_pop && (fifo_count_q == 3'(FifoDepth))))
+  `IW_ASSERT(measured_before_next_start_a, !(start_live && done_pending_q))
+  `IW_ASSERT(multiplier_free_a, !(cpr_valid_q && cur_live_q && mul_busy))
   `IW_ASSERT(done_not_lost_a, !(done_live && done_pending_q && (state_q != StFinish3)))
   `IW_ASSERT(ref_sum_not_lost_a, !(ref_sum_i.valid && ref_pending_q.valid && (state_q != StRefOut)))
   `IW_ASSERT(rsearch_not_lost_a, !(rsearch_i.valid && rsearch_q.valid && !rsearch_take))
-  `IW_ASSERT(capture_not_during_copy_a, !(capture_i.valid && copy_active_q))
-  `IW_ASSERT(prev_port_one_writer_a, !(cp1_valid_q && cur_live_q && copy_read_q))
+  `IW_ASSERT(capture_not_own_copy_a,
+             !(capture_i.valid && copy_active_q &&
+               (cur_q.carrier == copy_carrier_q)))
+  `IW_ASSERT(store_capture_or_pilot_a, !(capture_i.valid && cp_write))
+  `IW_ASSERT(store_copy_hold_single_a, !(copy_hold_q && copy_read_q))
   `IW_ASSERT_KNOWN(meas_valid_known_a, meas_o.valid)
 
 endmodule
