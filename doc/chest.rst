@@ -180,8 +180,10 @@ S = U + L:
        turn at 8 fraction bits, 185.625 being the mean |k_i|
    * - loop increment
      - dPhi - 64 q D modulo 2^16, with q the bin shift of symbol n and
-       D = 1,152 + (W_n >>> 8) - (W_(n-1) >>> 8) the sample distance of the
-       two windows (integer parts, floor)
+       D = 1,152 + ((W_n - W_(n-1) + 128) >>> 8) the sample distance of the
+       two windows, the difference taken modulo 2^16 because W wraps at 256
+       samples and rounded to whole samples because W carries the drift
+       fraction (the drift between two symbols is below 0.06 sample)
    * - cumulative phase
      - Phi_n = Phi_(n-1) + dPhi, with Phi of R equal to 0
    * - tracked offset

@@ -39,6 +39,10 @@ CASES = {
     # case a: 20 ppm drift, noiseless, held pilots at the frame tail
     "drift": dict(carriers=[0], n_data=12, frames=3, snr_db=None, eps=0.004, ppm=20.0, q=0,
                   interp_set=2, seed=3, drift_start=0.3),
+    # drift with bin shift 2 and the window offset near -128 samples, so that the tag wraps
+    # between two data symbols
+    "wrap": dict(carriers=[0], n_data=12, frames=3, snr_db=None, eps=0.004, ppm=20.0, q=2,
+                 interp_set=2, seed=3, drift_start=0.3, win_base=-128.3),
     # cases b and c: failed r check in track
     "rfail": dict(carriers=[0, 2], n_data=8, frames=4, snr_db=None, eps=0.01, ppm=0.0, q=-2,
                   interp_set=2, seed=4, r_fail={0: [2], 2: [1]}),
@@ -61,7 +65,7 @@ CASES = {
 }
 
 # estimation error limits in dB
-LIMITS = {"basic": -40.0, "full": -30.0, "drift": -38.0, "rfail": -38.0, "restart": -38.0,
+LIMITS = {"wrap": -38.0, "basic": -40.0, "full": -30.0, "drift": -38.0, "rfail": -38.0, "restart": -38.0,
           "refsum": -38.0, "rback": -38.0,
           "sets": [-33.0, -38.0, -40.0, -35.0]}
 
@@ -202,7 +206,8 @@ def gen(case_name, out_dir):
             prev_slip = slip
             phase += (p["eps"] + p["q"]) * distance / FFT_N
             win_true = slip - drift + 0.5
-            win_tag = wrap16(round(win_true * 256))
+            # the tag carries the window offset plus a constant, modulo 256 samples
+            win_tag = wrap16(round((win_true + p.get("win_base", 0.0)) * 256))
             first_frame = frame == 0
             shift_tag = 0 if (first_frame and kind != KIND_D) else p["q"]
             x = symbol_values(rng, kind, m)

@@ -599,6 +599,8 @@ module iw_chest_meas
   // finish: loop increment, delay, cumulative phase, noise
   prev_t done_prev;
   logic measured;
+  logic signed [WinOffW-1:0] offset_step;
+  logic signed [WinOffW-WinOffFracW-1:0] whole_step;
   logic signed [11:0] distance;
   logic signed [16:0] shift_distance_q;
   logic signed [28:0] slope_product_q;
@@ -614,8 +616,12 @@ module iw_chest_meas
 
   assign done_prev = prev_q[done_info_q.carrier];
   assign measured = pair_q && (done_info_q.kind == SymD);
-  assign distance = 12'sd1152 + 12'(done_info_q.win_offset >>> WinOffFracW) -
-                    12'(done_prev.win_offset >>> WinOffFracW);
+  // The window offsets wrap at 256 samples and carry the drift fraction, so their difference is
+  // taken modulo 2^16 and rounded to whole samples. The drift between two symbols stays far below
+  // half a sample, so the rounded step is the number of samples slipped.
+  assign offset_step = done_info_q.win_offset - done_prev.win_offset;
+  assign whole_step = 8'((offset_step + WinOffW'(1 << (WinOffFracW - 1))) >>> WinOffFracW);
+  assign distance = 12'sd1152 + 12'(whole_step);
   assign slope = angle_upper_q - angle_lower_q;
   assign delay_now = WinOffW'((slope_product_q + 29'sd32768) >>> 16);
 
@@ -765,8 +771,7 @@ module iw_chest_meas
   `IW_ASSERT(ref_sum_not_lost_a, !(ref_sum_i.valid && ref_pending_q.valid && (state_q != StRefOut)))
   `IW_ASSERT(rsearch_not_lost_a, !(rsearch_i.valid && rsearch_q.valid && !rsearch_take))
   `IW_ASSERT(capture_not_own_copy_a,
-             !(capture_i.valid && copy_active_q &&
-               (cur_q.carrier == copy_carrier_q)))
+             !(capture_i.valid && copy_active_q && (cur_q.carrier == copy_carrier_q)))
   `IW_ASSERT(store_capture_or_pilot_a, !(capture_i.valid && cp_write))
   `IW_ASSERT(store_copy_hold_single_a, !(copy_hold_q && copy_read_q))
   `IW_ASSERT_KNOWN(meas_valid_known_a, meas_o.valid)
