@@ -212,10 +212,12 @@ and sends no measurement.
 Every carrier has its own capture, so the R symbols of other carriers may
 stream, back to back or at any alignment, before a carrier's search result
 arrives. The copy of the sixteen values takes at most about 50 clocks after
-the result is taken. The result must arrive before the carrier's D0 starts to
-stream, which is at least 3,831 clocks after R's last bin (one symbol period
-of 4,608 clocks less R's 777 bins). A later result leaves D0 without a
-previous symbol, as after a failed check. The next R of the same carrier, which
+the result is taken. The result and its copy must be done before the
+carrier's D0 starts to stream, which is at least 823 clocks after R's last
+bin (R waits 3,072 clocks for the transform and D0 none, in a period of
+4,672 clocks with the 16-sample step). The search result comes a few clocks
+after R's last bin. A later result leaves D0 without a previous symbol, as
+after a failed check. The next R of the same carrier, which
 overwrites the capture, comes a whole frame later.
 
 Measurements

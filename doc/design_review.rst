@@ -110,7 +110,7 @@ not yet passing.
      - iw_chest measures the absolute window delay on every R that passes,
        from the phase slope of R times the conjugate Zadoff-Chu values, and
        the timing loop corrects its accumulator with it.
-     - ``make test-sync-unit`` (an injected R correction is taken into the timing loop); a run over hundreds of frames with a sampling offset has not been made
+     - ``make test-sync-unit`` (an injected R correction is taken into the timing loop), ``make test-top-sco-100`` (100 frames at +50 and -50 ppm) and ``make test-top-sco-long`` (1,000 frames each, outside CI)
    * - R3
      - Held pilots were rotated for whole-sample slips only. At 20 ppm the
        pilots held for the last symbol of a frame are off by up to 0.16 rad
@@ -129,14 +129,231 @@ not yet passing.
        R-to-D0 loop update is sent.
      - ``make test-chest-rfail`` and ``make test-sync-unit``
 
-Changes after the review
-------------------------
+Findings after the first build
+------------------------------
 
-Integration changed two rules of the plan. The framer now moves its window in
-one step of up to 96 samples when the timing error exceeds twelve samples,
-which only happens after R corrects the timing of a new detection, instead of
-one sample per symbol. The correlator no longer detects a plateau whose start
-was cut by the hold-off, and it ignores samples whose older half holds less
-than 3/8 of the newer half's energy. Both changes are described in the
-synchronization chapter. Neither has had an independent review of the kind
-above yet.
+These cases were found in the built design by its tests, by a model sweep or
+by reading the code. Each was fixed in the specification and the RTL unless
+the last column says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR10
+     - A plan whose stage-2 residual lies below 9.6 MHz or above 28.8 MHz
+       puts part of the carrier's own mirror into the band that the DDC
+       halfbands leave unprotected. At an 8.5 MHz residual the model gives
+       -53.1 dB over the band and -48.2 dB on the outer 16 subcarriers, and
+       the planner accepted such plans.
+     - high
+     - Stage 2 accepts residuals from an eighth to three eighths of its
+       output rate only, and stage 1 takes the first filter after which
+       stage 2 has a plan. Centres without a plan are listed in the front-end
+       chapter.
+     - ``make test-fe-planner``, ``make test-fe-sweep``, ``make fe-sweep``
+       (every accepted centre on a 1 MHz grid, outside CI) and
+       ``make test-top-residual``
+   * - DR11
+     - At the specified ±50 ppm clock offset the noiseless EVM was -23.4 dB,
+       and -19 dB on the last data symbol of a frame, while the intercarrier
+       interference alone is about -34 dB. Pilots were turned by window
+       offset differences, which follow the timing loop's drift estimate,
+       and that estimate takes about 100 data symbols to converge.
+     - high
+     - The interpolation turns pilots by a tracked offset, the window
+       offset difference plus the measured delay change of every symbol
+       pair. Offset cases are judged against a receiver with exact timing,
+       frequency and channel.
+     - ``make test-top-sco``, ``make test-top-slip-on-r``,
+       ``make test-top-sco-floor`` (listed as failing at 1.6 dB above the
+       floor) and ``make test-top-sco-long``
+   * - DR12
+     - With a stage-1 bandpass followed by a stage-2 lowpass, the bandpass
+       image and the halfband alias land on one output frequency and add, so
+       the chain gave 72.79 dB against 74 dB.
+     - medium
+     - The fourth-band stopband beyond 3/8 is weighted three times in its
+       design, the halfband is quantized by exhaustive search, and the
+       filter generator computes all nine chains.
+     - ``make test-fe-alias-chain`` and ``make fe-filters``
+   * - DR13
+     - The first data symbol after a detection was windowed at R's lead of
+       40 samples before R's correction arrived, so it reached -36.8 dB.
+     - medium
+     - The timing loop enters 16 samples of the detection lead at that R,
+       so the first data symbol is stepped 16 samples.
+     - ``make test-sync-unit`` and every noiseless top-level case, whose
+       checker now fails any single data symbol above the target
+   * - DR14
+     - With the job setup pipelined, a reference sum waited in its one-entry
+       register until no symbol was written and no measurement pending,
+       which can take about 840 clocks, while the next reference job's sum
+       can follow 804 clocks later, so a sum was lost after a retune.
+     - high
+     - The sum is vectored whenever the CORDIC is free (about 180 clocks at
+       most), the job epoch is checked again in the clock after the pop, and
+       a reference job of a restarted carrier writes no pilot and sends no
+       sum.
+     - ``make test-chest-refsum`` and ``make test-top-retune``
+   * - DR15
+     - One R capture served all carriers, so another carrier's R streaming
+       before a search result overwrote the values the result selects. This
+       was asserted, not handled.
+     - medium
+     - Every carrier has its own capture in one two-port store.
+     - ``make test-chest-rback`` and ``make test-top-r-back-to-back``
+   * - DR16
+     - In-flight events in a carrier's restart clock were not counted, the
+       gap flag after a transform drop went on an older symbol, and the
+       configuration-error interrupt fired only on a rising plan error.
+     - low
+     - Events of a restart clock belong to the symbols before it, gap
+       marks are kept per in-flight place, and the interrupt is raised on
+       every restart whose new plan has a plan error.
+     - ``make test-csr``, ``make formal-csr-carrier``,
+       ``make test-top-restart-clock`` and ``make test-top-cfg-err``
+   * - DR17
+     - The loop increment took the window distance of two symbols as the
+       difference of the floors of their window offsets, without the wrap at
+       256 samples. When the offset crossed ±128 samples the increment was
+       off by half a turn for a bin shift of 2, and the drift fraction in
+       the offset missed a slip once per slip cycle.
+     - medium
+     - The distance uses the offset difference taken modulo 2^16 and
+       rounded to whole samples.
+     - ``make test-chest-wrap`` (fails on the old form with a worst error of
+       32,767, passes with 3 units of 2^-16 turn)
+
+Review of the changes
+---------------------
+
+Eight rules changed after the first review: the window step of up to 96
+samples after a detection (C1), the correlator's cut-plateau and energy
+balance rules (C2), the 16-sample step before the first data symbol (C3),
+the tracked pilot offset (C4), the planner's residual limit (C5), the counter
+and flag rules (C6), the pipelined job setup with its restart rules (C7) and
+the per-carrier R capture (C8). They were reviewed by one reviewer who read
+only the requirements, the plan and a description of the eight rules. Each
+finding was then checked against the specification and the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - F1
+     - A window step of up to 96 samples, or the 16-sample step, between
+       two symbols would leave a rotation of 2 pi D k / 1,024 in the
+       continual-pilot products, so the noise estimate, the loop increment
+       and the delay would be wrong.
+     - high
+     - None needed. The measurement removes the full window offset
+       difference of the pair, slips, steps and fraction. The check found
+       the wrap fault DR17 in the loop increment's distance instead.
+     - ``make test-chest-drift`` and ``make test-chest-wrap``
+   * - F2
+     - The stated leads of 40 and 24 samples hold for an unbiased
+       detection. With the centre estimate 16 samples late at 3 dB, R's lead
+       is 24 and the first data symbol's 8 samples.
+     - medium
+     - None in the design. The first data symbol keeps 8 samples of margin
+       at that bias, and a detection more than 24 samples late overlaps the
+       next symbol (known issues).
+     - ``make test-sync-unit`` (R placed 17 to 44 samples early) and ``make test-sync-detect``
+   * - F3
+     - If R's tag carried the raised offset, the rotation between R's pilots
+       and D0 to D2 would be 16 samples wrong.
+     - high
+     - None needed. tau and K rise together at R, so R's tag keeps the
+       offset before the step, and D0's tag is 16 samples later.
+     - ``make test-sync-unit`` (D0 equals R plus 16)
+   * - F4
+     - A data job triggered at the last bin of p + 3 would read p + 3's
+       phase before its measurement is stored.
+     - high
+     - None needed. The trigger is the measurement's done pulse, in the
+       clock in which the phase and offset are stored.
+     - ``make test-chest-full``
+   * - F5
+     - At 50 ppm the interference of the offset alone limits the noiseless
+       EVM to about -34 dB, so -38 dB cannot hold, and a receiver without the
+       offset is not a fair floor.
+     - high
+     - The floor receiver is fed the same offset samples with exact timing,
+       frequency and channel, and the noiseless target applies without a
+       clock offset.
+     - ``make test-top-sco-floor``
+   * - F6
+     - A carrier centred in one of the six 2.14 MHz windows has no plan,
+       although the requirements say any carrier under 10 % of a stage's
+       rate fits one filter.
+     - high
+     - None possible with three allpass sections per branch at 78 dB. The
+       requirement and the filter order conflict, and the miss is listed.
+     - ``make fe-filters``
+   * - F7
+     - An item of the old epoch reaching iw_eq or iw_csr after a restart
+       could decrement the new count and make it underflow.
+     - medium
+     - None needed. Every event source is gated by the carrier's current
+       epoch, and events of the restart clock go into the discard amount.
+     - ``make test-csr`` and ``make test-top-restart-clock``
+   * - F8
+     - A transform drop of a data symbol leaves the pilots that the symbol
+       would have written unset, so its neighbours are equalized with
+       entries from eight symbols earlier without a flag. A dropped R gives
+       no gap flag at all.
+     - medium
+     - None. A transform drop cannot occur at the specified load. Listed in
+       the known issues.
+     - ``make test-fft-drop`` (drop and count only)
+   * - F9
+     - An apply that disables a carrier whose shadow centre has no plan
+       raises the configuration-error interrupt.
+     - low
+     - None. Listed in the known issues.
+     - none
+   * - F10
+     - At 3 dB SNR the metric can cross the threshold a few samples after
+       the hold-off ends, so a plateau cut by the hold-off looks whole and
+       the centre estimate is about 32 samples late.
+     - medium
+     - None yet. Listed in the known issues.
+     - ``make test-sync-detect`` (no such case is drawn on purpose)
+   * - F11
+     - The minimum time from R's last bin to D0's first bin is 823 clocks
+       (R waiting 3,072 clocks, D0 none), not 3,831. The copy of about 50
+       clocks could still overlap D0's first continual-pilot access if the
+       result came that late.
+     - medium
+     - The channel estimator chapter gives 823 clocks. The search result
+       comes within a few clocks of R's last bin, so the overlap is not
+       reached.
+     - ``make test-chest-rback``
+   * - F12
+     - The reference sum's wait is about 180 clocks rather than 175, and a
+       sum already inside the CORDIC when its carrier restarts is not
+       covered by the restart rule.
+     - low
+     - None. Listed in the known issues.
+     - ``make test-chest-refsum``
+   * - F13
+     - The window step can also come in track, when R's measurement
+       arrives. A step of -96 samples brings the delay-memory reuse margin
+       to 4,983 clocks, below the plan's 5,000, which still covers the
+       backlog of about 2,000 clocks.
+     - low
+     - The wording is corrected here. No change to the design.
+     - ``make test-top-four-aligned``
+
+The earlier integration changes C1 and C2 are part of this review.
