@@ -31,3 +31,21 @@ $(UM_FE_SIM): $(IW_ROOT)/dv/unitmodels/tb_um_fe.sv $(wildcard $(IW_ROOT)/rtl/fe/
 test-fe-model-match: $(UM_FE_SIM) $(VENV)/.done
 	$(PY) $(IW_ROOT)/dv/unitmodels/fe_match.py --sim $(UM_FE_SIM) --work $(UNITMODELS_BUILD)/fe/run \
 	  --seed $(UNITMODELS_SEED)
+
+# the first halfband alone, driven past both saturation limits, which iw_ddc's inputs cannot reach
+UNIT_TESTS += test-ddc-hb1-saturation
+
+UM_HB1_SIM := $(UNITMODELS_BUILD)/ddc_hb1/obj/Vtb_um_ddc_hb1
+
+.PHONY: test-ddc-hb1-saturation
+
+$(UM_HB1_SIM): $(IW_ROOT)/dv/unitmodels/tb_um_ddc_hb1.sv $(wildcard $(IW_ROOT)/rtl/ddc/*.sv) \
+    $(IW_ROOT)/rtl/ddc/iw_ddc.f $(IW_ROOT)/rtl/iw_pkg.sv
+	mkdir -p $(UNITMODELS_BUILD)/ddc_hb1
+	$(VERILATOR) $(UNITMODELS_VFLAGS) -Mdir $(UNITMODELS_BUILD)/ddc_hb1/obj --top-module tb_um_ddc_hb1 \
+	  $(IW_ROOT)/rtl/iw_pkg.sv -f $(IW_ROOT)/rtl/ddc/iw_ddc.f $(IW_ROOT)/dv/unitmodels/tb_um_ddc_hb1.sv \
+	  > $(UNITMODELS_BUILD)/ddc_hb1/build.log 2>&1 || (tail -40 $(UNITMODELS_BUILD)/ddc_hb1/build.log; exit 1)
+
+test-ddc-hb1-saturation: $(UM_HB1_SIM) $(VENV)/.done
+	$(PY) $(IW_ROOT)/dv/unitmodels/ddc_hb1_match.py --sim $(UM_HB1_SIM) --work $(UNITMODELS_BUILD)/ddc_hb1/run \
+	  --seed $(UNITMODELS_SEED)
