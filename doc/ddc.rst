@@ -51,7 +51,8 @@ Ports
    * - sample_o
      - out
      - mux_sample_t
-     - multiplexed output, carrier c in slot c, registered
+     - multiplexed output, carrier c in slot c, from registers, with the
+       data gated to zero by valid
 
 Notation
 --------
@@ -181,7 +182,7 @@ A_i is atan(2^-i) / (2 pi) x 2^24 rounded to the nearest integer:
      - 17
      - 20
 
-X and Y are 22-bit signed registers and z is a 24-bit signed register. None
+X and Y are 22-bit signed registers and z is a 24-bit signed value. None
 of them can overflow for any 16-bit input. The mixer output is
 
 .. code-block:: text
@@ -340,11 +341,13 @@ Restart
 -------
 
 restart_i[c] clears, at the end of the cycle in which it is high, the phase
-register, the run counter and the HB1 and HB2 delay lines of carrier c, and
-nothing of the other carriers. The other three carriers' outputs are
-bit-identical to a run without the restart. Samples of carrier c still in the
-CORDIC and filter pipelines are not flushed. They only reach outputs that the
-run counter already marks as invalid, whose data are zero.
+register and the run counter of carrier c, and nothing of the other carriers.
+The HB1 delay line of carrier c is cleared one cycle later, from a registered
+copy of the pulse. The HB2 delay lines are not cleared. The other three
+carriers' outputs are bit-identical to a run without the restart. Samples of
+carrier c still in the CORDIC, the filter pipelines and the HB2 lines are not
+flushed. They only reach outputs that the run counter already marks as
+invalid, whose data are zero.
 
 Implementation
 --------------
@@ -363,31 +366,48 @@ Implementation
      - per carrier: 16-sample delay line, real and imaginary parts computed
        on alternate clocks by one set of constant multipliers
    * - iw_ddc_hb2
-     - shared: per-carrier delay lines of 21 even-phase and 11 odd-phase
-       samples, one carrier per clock, pre-add, multiply, adder tree
+     - shared: an even-phase line of 84 and an odd-phase line of 42
+       samples, shifting every clock with the carriers interleaved, one
+       carrier per clock, pre-add, multiply, adder tree
    * - iw_ddc
      - slot counter, run counters, output register and checks
 
 Every stage of the pipeline holds at most one adder or constant multiplier
-and a multiplexer, for the 13.0 ns clock. HB2 reads the delay line of the
-carrier in turn through a four-way multiplexer and writes each carrier's
-lines only when that carrier's HB1 delivers a sample.
+and a multiplexer, for the 13.0 ns clock.
 
-The multiplexer selects and line enables are not decoded from the slot
-counter, because one decoder would drive several thousand loads. Each tap
-has its own one-hot ring of four flops, reset to the slot counter's phase,
-and each HB1 operand has its own toggling real/imaginary select. The rings
-rotate on their own state, so synthesis keeps them as separate flops. Both
-halfbands multiply by the magnitude of each coefficient and apply the sign in
-the first adder stage, which keeps every constant multiplier at the few partial
-products of a positive constant. The phase accumulator is split into two
-16-bit halves with the upper half one clock behind, so nco_word passes only a
-16-bit adder before a register. The angle is taken from the upper half and a
-delayed copy of the lower half, which gives exactly p(n).
+Each HB1 delivers an even-phase sample every four clocks, and the four
+carriers take turns, so one even-phase and one odd-phase sample arrive in
+every clock. HB2 shifts them into two shared lines. The k-th older
+even-phase sample of the carrier in turn sits 4k - 1 entries down the even
+line, and its centre-tap sample sits at the end of the odd line, 42 entries
+down. The taps are therefore fixed wires, and neither line needs an enable,
+a clear or a carrier multiplexer.
+
+Each HB1 operand has its own toggling real/imaginary select, not decoded
+from the slot counter, because one decoder would drive several thousand
+loads. Both halfbands multiply by the magnitude of each coefficient and
+apply the sign in the first adder stage. Each constant multiplier adds the
+shifted operand for every non-zero digit of the constant's non-adjacent
+(signed-digit) form, which needs a fifth fewer partial products than its
+binary form.
+
+The CORDIC angle narrows from stage to stage. With |z_0| <= 2^21 and
+|z_(i+1)| <= max(A_i, |z_i| - A_i), stage i + 1 holds z in as many bits as
+that bound needs (23 bits down to 7), and the upper bits of the 24-bit value
+are sign copies. Each stage writes a subtraction as an addition between
+inversions, so it holds one adder per word.
+
+The phase accumulator is split into two 16-bit halves with the upper half
+one clock behind, so nco_word passes only a 16-bit adder before a register.
+The angle is taken from the upper half and a delayed copy of the lower half,
+which gives exactly p(n). The run inputs of a clock (valid_i, plan_i.ok and
+restart_i) reach only the valid register, and the data register is zeroed
+behind it, which keeps their fanout off the input path.
 
 Assertions check that sample_o.carrier follows the slot counter, that every
-ring and toggle matches the slot counter, that no valid sample is given to a
-carrier whose plan was not ok, and that the output is never unknown.
+toggle matches the slot counter, that every narrowed angle stage holds the
+full-width result, that no valid sample is given to a carrier whose plan was
+not ok, and that the output is never unknown.
 
 Verification
 ------------
@@ -435,3 +455,20 @@ second run restarts carrier 1 at cycle 12,001. The test checks:
    * - other carriers across a restart
      - bit-identical
      - bit-identical
+
+HB1 cannot saturate from the unit's inputs, so its saturation is tested on
+iw_ddc_hb1 alone (make test-ddc-hb1-saturation). The test drives the mixer
+word directly with 22-bit values up to full scale, set against the signs of
+the taps, and compares every output with the HB1 equation above as the
+bit-exact model (dv/model/iwmodel/ddc.py) computes it. Both parts reach both
+limits, and values 3 LSB either side of the limit are included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Limit
+     - Measured
+   * - HB1 outputs against the model, both limits reached in both parts
+     - bit-exact
+     - 2,175 of 2,175, each limit reached 24 to 40 times

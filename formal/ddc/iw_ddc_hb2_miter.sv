@@ -6,8 +6,6 @@ module iw_ddc_hb2_miter
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
-    input logic      [NumCarriers-1:0] restart_i,
-    input logic                        victim_restart_i,
     input logic      [NumCarriers-1:0] valid_i,
     input hb1_cplx_t [NumCarriers-1:0] data_i,
     input hb1_cplx_t                   victim_data_i
@@ -38,14 +36,11 @@ module iw_ddc_hb2_miter
 
   // copy b differs from copy a in the victim carrier only, and only out of reset
   // because hb2 takes the taps of the reset clock under the carrier label of the clock before
-  logic [NumCarriers-1:0] restart_b;
   hb1_cplx_t [NumCarriers-1:0] data_b;
 
   always_comb begin
-    restart_b = restart_i;
     data_b = data_i;
     if (rst_ni) begin
-      restart_b[Victim] = victim_restart_i;
       data_b[Victim] = victim_data_i;
     end
   end
@@ -56,7 +51,6 @@ module iw_ddc_hb2_miter
   iw_ddc_hb2 u_a (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .restart_i(restart_i),
       .slot_i   (slot_q),
       .valid_i  (valid_i),
       .data_i   (data_i),
@@ -67,7 +61,6 @@ module iw_ddc_hb2_miter
   iw_ddc_hb2 u_b (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .restart_i(restart_b),
       .slot_i   (slot_q),
       .valid_i  (valid_i),
       .data_i   (data_b),

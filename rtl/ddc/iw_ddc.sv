@@ -35,6 +35,7 @@ module iw_ddc
 
   logic valid_q;
   cplx_t data_q;
+  logic [NumCarriers-1:0] restart_line_q;
 
   // slot counter
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -46,6 +47,18 @@ module iw_ddc
   end
 
   assign next_slot = slot_q + carrier_t'(1);
+
+  // The first halfband's delay line is cleared from a registered copy of the restart, one clock
+  // late, which keeps its seven hundred loads per carrier off the input path. Until the run
+  // counter has settled the carrier's outputs are invalid and zero, so the late clear changes no
+  // output.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_line_q <= '0;
+    end else begin
+      restart_line_q <= restart_i;
+    end
+  end
 
   // per-carrier datapath
   for (genvar c = 0; c < NumCarriers; c++) begin : gen_carrier
@@ -68,7 +81,7 @@ module iw_ddc
     ) u_hb1 (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .restart_i(restart_i[c]),
+        .restart_i(restart_line_q[c]),
         .first_i  (hb1_first[c]),
         .mix_i    (mix[c]),
         .valid_o  (hb1_valid[c]),
@@ -81,7 +94,6 @@ module iw_ddc
   iw_ddc_hb2 u_hb2 (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .restart_i(restart_i),
       .slot_i   (slot_q),
       .valid_i  (hb1_valid),
       .data_i   (hb1_data),
@@ -121,20 +133,21 @@ module iw_ddc
     end
   end
 
-  // output register
+  // Output register. The data are zeroed behind the register, so that the run inputs of the clock
+  // reach one flop and not all thirty-three.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
       data_q  <= '0;
     end else begin
       valid_q <= ready[next_slot];
-      data_q  <= ready[next_slot] ? hb2_data : '0;
+      data_q  <= hb2_data;
     end
   end
 
   assign sample_o.valid   = valid_q;
   assign sample_o.carrier = slot_q;
-  assign sample_o.data    = data_q;
+  assign sample_o.data    = valid_q ? data_q : '0;
 
   `IW_ASSERT(Hb2CarrierInSlot, hb2_out_carrier == next_slot)
   `IW_ASSERT(ValidNeedsPlan, sample_o.valid |-> $past(next_plan_ok))

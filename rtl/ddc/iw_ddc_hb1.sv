@@ -104,10 +104,36 @@ module iw_ddc_hb1
 
   // constant multiply by the magnitude, because a negative constant
   // sign-extended to the product width adds a partial product for nearly
-  // every bit. the sign is applied in the first adder stage.
+  // every bit. the sign is applied in the first adder stage. the constant is
+  // taken in signed digits, which saves partial products.
+  function automatic prod_t times(pre_t value, logic [31:0] plus, logic [31:0] minus);
+    prod_t product = '0;
+    for (int b = 0; b <= CoefW; b++) begin
+      if (plus[b]) begin
+        product = product + (prod_t'(value) <<< b);
+      end else if (minus[b]) begin
+        product = product - (prod_t'(value) <<< b);
+      end
+    end
+    return product;
+  endfunction
+
+  typedef logic [Hb1Half-1:0][31:0] digits_t;
+
+  function automatic digits_t digit_table(bit negative);
+    digits_t table_value;
+    for (int k = 0; k < Hb1Half; k++) begin
+      table_value[k] = signed_digits(magnitude(Hb1Side[k]), negative);
+    end
+    return table_value;
+  endfunction
+
+  localparam digits_t Plus = digit_table(1'b0);
+  localparam digits_t Minus = digit_table(1'b1);
+
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < Hb1Half; k++) begin
-      prod_q[k] <= prod_t'(pre_q[k]) * prod_t'(magnitude(Hb1Side[k]));
+      prod_q[k] <= times(pre_q[k], Plus[k], Minus[k]);
     end
     center_prod_q <= prod_t'(center_q) * prod_t'(Hb1Center);
   end

@@ -5,7 +5,6 @@ module iw_ddc_hb2
 (
     input  logic                        clk_i,
     input  logic                        rst_ni,
-    input  logic      [NumCarriers-1:0] restart_i,
     input  carrier_t                    slot_i,
     input  logic      [NumCarriers-1:0] valid_i,
     input  hb1_cplx_t [NumCarriers-1:0] data_i,
@@ -26,6 +25,10 @@ module iw_ddc_hb2
   localparam int unsigned Shift = Hb2CoefFrac + Hb1FracBits;
   localparam int unsigned ShiftedW = AccW - Shift;
   localparam int unsigned Depth = Hb2Depth - 1;
+
+  // shared lines, one entry per clock for the four carriers in turn
+  localparam int unsigned EvenLineLen = NumCarriers * (EvenLen - 1);
+  localparam int unsigned OddLineLen = NumCarriers * OddLen - 2;
 
   typedef logic signed [Hb1W-1:0] word_t;
   typedef logic signed [PreW-1:0] pre_t;
@@ -49,19 +52,12 @@ module iw_ddc_hb2
     acc_t im;
   } acc_cplx_t;
 
-  typedef logic [NumCarriers-1:0] onehot_t;
-
-  localparam onehot_t EvenAtReset = onehot_t'(1) << (Hb2Depth % NumCarriers);
-  localparam onehot_t OddAtReset = onehot_t'(1) << ((Hb2Depth + 2) % NumCarriers);
-
   carrier_t even_carrier;
   carrier_t odd_carrier;
-  onehot_t even_line_sel_q[EvenLen-1];
-  onehot_t odd_line_sel_q[OddLen];
-  onehot_t tap_sel_q[EvenLen];
-  onehot_t center_sel_q;
-  hb1_cplx_t even_q[NumCarriers][EvenLen-1];
-  hb1_cplx_t odd_q[NumCarriers][OddLen];
+  hb1_cplx_t even_in;
+  hb1_cplx_t odd_in;
+  hb1_cplx_t [EvenLineLen-1:0] even_q;
+  hb1_cplx_t [OddLineLen-1:0] odd_q;
   hb1_cplx_t tap[EvenLen];
   hb1_cplx_t center;
 
@@ -106,90 +102,25 @@ module iw_ddc_hb2
   // timed so that the result of carrier c leaves in slot c
   assign even_carrier = slot_i + carrier_t'(Hb2Depth);
   assign odd_carrier  = even_carrier + carrier_t'(2);
+  assign even_in      = data_i[even_carrier];
+  assign odd_in       = data_i[odd_carrier];
 
-  // one-hot carrier selects, one ring per tap to keep each flop's fanout near
-  // one word. every ring rotates on its own state, so synthesis cannot merge
-  // them back into one decoder of the slot counter.
-  function automatic onehot_t rotate(onehot_t value);
-    return {value[NumCarriers-2:0], value[NumCarriers-1]};
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int k = 0; k < EvenLen - 1; k++) begin
-        even_line_sel_q[k] <= EvenAtReset;
-      end
-      for (int k = 0; k < OddLen; k++) begin
-        odd_line_sel_q[k] <= OddAtReset;
-      end
-      for (int k = 0; k < EvenLen; k++) begin
-        tap_sel_q[k] <= EvenAtReset;
-      end
-      center_sel_q <= EvenAtReset;
-    end else begin
-      for (int k = 0; k < EvenLen - 1; k++) begin
-        even_line_sel_q[k] <= rotate(even_line_sel_q[k]);
-      end
-      for (int k = 0; k < OddLen; k++) begin
-        odd_line_sel_q[k] <= rotate(odd_line_sel_q[k]);
-      end
-      for (int k = 0; k < EvenLen; k++) begin
-        tap_sel_q[k] <= rotate(tap_sel_q[k]);
-      end
-      center_sel_q <= rotate(center_sel_q);
-    end
-  end
-
-  // per-carrier delay lines, written only by their own carrier
+  // Both lines shift every clock and hold the carriers interleaved, so the k-th older even sample
+  // of the carrier in turn sits 4k - 1 entries down the even line and its centre sample at the
+  // end of the odd line. A restart does not clear them. Until every sample of the taps is from
+  // after the restart the run counters mark the carrier's outputs invalid and zero.
   always_ff @(posedge clk_i) begin
-    for (int c = 0; c < NumCarriers; c++) begin
-      if (restart_i[c]) begin
-        for (int k = 0; k < EvenLen - 1; k++) begin
-          even_q[c][k] <= '0;
-        end
-        for (int k = 0; k < OddLen; k++) begin
-          odd_q[c][k] <= '0;
-        end
-      end else begin
-        if (even_line_sel_q[0][c]) begin
-          even_q[c][0] <= data_i[c];
-        end
-        for (int k = 1; k < EvenLen - 1; k++) begin
-          if (even_line_sel_q[k][c]) begin
-            even_q[c][k] <= even_q[c][k-1];
-          end
-        end
-        if (odd_line_sel_q[0][c]) begin
-          odd_q[c][0] <= data_i[c];
-        end
-        for (int k = 1; k < OddLen; k++) begin
-          if (odd_line_sel_q[k][c]) begin
-            odd_q[c][k] <= odd_q[c][k-1];
-          end
-        end
-      end
-    end
+    even_q <= {even_q[EvenLineLen-2:0], even_in};
+    odd_q  <= {odd_q[OddLineLen-2:0], odd_in};
   end
 
   // taps of the carrier in turn
   always_comb begin
-    for (int k = 0; k < EvenLen; k++) begin
-      tap[k] = '0;
+    tap[0] = even_in;
+    for (int k = 1; k < EvenLen; k++) begin
+      tap[k] = even_q[NumCarriers*k-1];
     end
-    center = '0;
-    for (int c = 0; c < NumCarriers; c++) begin
-      if (tap_sel_q[0][c]) begin
-        tap[0] = data_i[c];
-      end
-      for (int k = 1; k < EvenLen; k++) begin
-        if (tap_sel_q[k][c]) begin
-          tap[k] = even_q[c][k-1];
-        end
-      end
-      if (center_sel_q[c]) begin
-        center = odd_q[c][OddLen-1];
-      end
-    end
+    center = odd_q[OddLineLen-1];
   end
 
   // symmetric pre-add
@@ -203,14 +134,41 @@ module iw_ddc_hb2
 
   // constant multiply by the magnitude, because a negative constant
   // sign-extended to the product width adds a partial product for nearly
-  // every bit. the sign is applied in the first adder stage.
+  // every bit. the sign is applied in the first adder stage. the constant is
+  // taken in signed digits, which saves a fifth of the partial products.
+  function automatic prod_t times(pre_t value, logic [31:0] plus, logic [31:0] minus);
+    prod_t product = '0;
+    for (int b = 0; b <= CoefW; b++) begin
+      if (plus[b]) begin
+        product = product + (prod_t'(value) <<< b);
+      end else if (minus[b]) begin
+        product = product - (prod_t'(value) <<< b);
+      end
+    end
+    return product;
+  endfunction
+
+  typedef logic [Products-1:0][31:0] digits_t;
+
+  function automatic digits_t digit_table(bit negative);
+    digits_t table_value;
+    for (int k = 0; k < Hb2Half; k++) begin
+      table_value[k] = signed_digits(magnitude(Hb2Side[k]), negative);
+    end
+    table_value[Hb2Half] = signed_digits(magnitude(Hb2Center), negative);
+    return table_value;
+  endfunction
+
+  localparam digits_t Plus = digit_table(1'b0);
+  localparam digits_t Minus = digit_table(1'b1);
+
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < Hb2Half; k++) begin
-      prod_q[k].re <= prod_t'(pre_q[k].re) * prod_t'(magnitude(Hb2Side[k]));
-      prod_q[k].im <= prod_t'(pre_q[k].im) * prod_t'(magnitude(Hb2Side[k]));
+      prod_q[k].re <= times(pre_q[k].re, Plus[k], Minus[k]);
+      prod_q[k].im <= times(pre_q[k].im, Plus[k], Minus[k]);
     end
-    prod_q[Hb2Half].re <= prod_t'(center_q.re) * prod_t'(magnitude(Hb2Center));
-    prod_q[Hb2Half].im <= prod_t'(center_q.im) * prod_t'(magnitude(Hb2Center));
+    prod_q[Hb2Half].re <= times(pre_t'(center_q.re), Plus[Hb2Half], Minus[Hb2Half]);
+    prod_q[Hb2Half].im <= times(pre_t'(center_q.im), Plus[Hb2Half], Minus[Hb2Half]);
   end
 
   // adder tree, twelve to one, with rounding
@@ -270,19 +228,6 @@ module iw_ddc_hb2
   assign data_o.im = saturate(acc_q.im);
   assign carrier_o = carrier_q[Depth-1];
 
-  for (genvar k = 0; k < EvenLen - 1; k++) begin : g_even_line_sel
-    `IW_ASSERT(EvenLineSelMatchesSlot, even_line_sel_q[k] == onehot_t'(1) << even_carrier)
-  end
-
-  for (genvar k = 0; k < OddLen; k++) begin : g_odd_line_sel
-    `IW_ASSERT(OddLineSelMatchesSlot, odd_line_sel_q[k] == onehot_t'(1) << odd_carrier)
-  end
-
-  for (genvar k = 0; k < EvenLen; k++) begin : g_tap_sel
-    `IW_ASSERT(TapSelMatchesSlot, tap_sel_q[k] == onehot_t'(1) << even_carrier)
-  end
-
-  `IW_ASSERT(CenterSelMatchesSlot, center_sel_q == onehot_t'(1) << even_carrier)
   `IW_ASSERT(EvenSampleArrives, valid_i[even_carrier])
   `IW_ASSERT(OddSampleArrives, valid_i[odd_carrier])
   `IW_ASSERT(TwoSamplesPerClock, $countones(valid_i) == 2)

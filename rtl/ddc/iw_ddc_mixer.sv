@@ -112,24 +112,54 @@ module iw_ddc_mixer
     invert_pipe_q[0] <= invert_q;
   end
 
-  // cordic iterations, rotating by -z
+  // cordic iterations, rotating by -z. a subtraction is written as an addition between
+  // inversions, a - b = ~(~a + b), so that each stage holds one adder per word.
+  mix_t x_in[CordicStages], y_in[CordicStages];
+  mix_t x_sum[CordicStages], y_sum[CordicStages];
+  logic negative[CordicStages];
+
+  always_comb begin
+    for (int i = 0; i < CordicStages; i++) begin
+      negative[i] = z_q[i][AngleW-1];
+      x_in[i] = negative[i] ? ~x_q[i] : x_q[i];
+      y_in[i] = negative[i] ? y_q[i] : ~y_q[i];
+      x_sum[i] = x_in[i] + (y_q[i] >>> i);
+      y_sum[i] = y_in[i] + (x_q[i] >>> i);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < CordicStages; i++) begin
-      if (!z_q[i][AngleW-1]) begin
-        x_q[i+1] <= x_q[i] + (y_q[i] >>> i);
-        y_q[i+1] <= y_q[i] - (x_q[i] >>> i);
-        if (i + 1 < CordicStages) begin
-          z_q[i+1] <= z_q[i] - angle_t'(Atan[i]);
-        end
-      end else begin
-        x_q[i+1] <= x_q[i] - (y_q[i] >>> i);
-        y_q[i+1] <= y_q[i] + (x_q[i] >>> i);
-        if (i + 1 < CordicStages) begin
-          z_q[i+1] <= z_q[i] + angle_t'(Atan[i]);
-        end
-      end
+      x_q[i+1] <= negative[i] ? ~x_sum[i] : x_sum[i];
+      y_q[i+1] <= negative[i] ? y_sum[i] : ~y_sum[i];
       invert_pipe_q[i+1] <= invert_pipe_q[i];
     end
+  end
+
+  // The residual angle shrinks with every iteration, |z_(i+1)| <= max(A_i, |z_i| - A_i), so each
+  // angle adder is only as wide as that bound needs. The upper bits are sign copies.
+  function automatic int unsigned angle_bound(int unsigned stage);
+    int unsigned bound = 1 << (AngleW - 3);
+    for (int unsigned i = 0; i < stage; i++) begin
+      bound = (bound > 2 * Atan[i]) ? bound - Atan[i] : Atan[i];
+    end
+    return bound;
+  endfunction
+
+  for (genvar i = 0; i + 1 < CordicStages; i++) begin : g_angle
+    localparam angle_t Bound = angle_t'(angle_bound(i));
+    localparam int unsigned NextW = $clog2(angle_bound(i + 1) + 1) + 1;
+
+    logic signed [NextW-1:0] next;
+
+    assign next = NextW'(z_q[i]) + (negative[i] ? NextW'(Atan[i]) : -NextW'(Atan[i]));
+
+    always_ff @(posedge clk_i) begin
+      z_q[i+1] <= angle_t'(next);
+    end
+
+    `IW_ASSERT(AngleFits, (z_q[i] > Bound) || (z_q[i] < -Bound) ||
+                          (angle_t'(next) == z_q[i] + (negative[i] ? angle_t'(Atan[i]) : -angle_t'(Atan[i]))))
   end
 
   // conjugation

@@ -23,6 +23,25 @@ package iw_ddc_pkg;
   localparam int unsigned SettleClocks = Latency + 2 * (Hb2Taps - 1) + Hb1Taps - 1;
   localparam int unsigned RunCountW = $clog2(SettleClocks + 1);
 
+  // positions of the +1 and -1 digits in the non-adjacent form of a positive constant
+  function automatic logic [31:0] signed_digits(int value, bit negative);
+    logic [31:0] mask = '0;
+    int rest = value;
+    for (int k = 0; k < 32; k++) begin
+      if (rest % 2 != 0) begin
+        if (rest % 4 == 1) begin
+          mask[k] = !negative;
+          rest = rest - 1;
+        end else begin
+          mask[k] = negative;
+          rest = rest + 1;
+        end
+      end
+      rest = rest / 2;
+    end
+    return mask;
+  endfunction
+
   typedef struct packed {
     logic signed [MixW-1:0] re;
     logic signed [MixW-1:0] im;
