@@ -168,9 +168,15 @@ Fractional offset
 ~~~~~~~~~~~~~~~~~
 
 The angle theta of the run's sum of P' is taken by a 16-iteration vectoring
-CORDIC shared by the four carriers. theta is in units of 2^-16 turn, and the
-fractional offset is theta / 32,768 subcarrier spacings, unambiguous from -1
-to +1. It appears as status frac_offset. The derotator word is
+CORDIC shared by the four carriers. Each iteration takes two clocks, the
+variable shift in the first and the additions in the second, so theta is
+ready 34 clocks after the CORDIC takes a request. Requests of several
+carriers are taken in turn, which delays the last of four by at most 105
+clocks more. A detection places the framer at position age + 87, and the age
+of a closing run is below 800 samples, so more than 260 samples (1,040
+clocks) remain before R's period starts. theta is in units of 2^-16 turn,
+and the fractional offset is theta / 32,768 subcarrier spacings, unambiguous
+from -1 to +1. It appears as status frac_offset. The derotator word is
 W_frac = theta x 128 (2^-32 cycle per sample).
 
 Framer
@@ -307,13 +313,17 @@ subcarriers and adds their squared magnitudes:
 Z'(v) = round(2047 Z(v) e^{-j 2 pi 40 (v - 384) / 1024}), 12 bits per
 component, with Z'(384) = 0. The ramp matches the 40-sample lead of R's window
 at acquisition. In the RTL each product is summed at full precision,
-C_s is taken >>> 12 to 18 bits, and T_s is accumulated in 44 bits. The
-segments of the five candidates end in different clocks, so one squarer
-serves all of them.
+C_s is taken >>> 12 to 18 bits, and T_s is accumulated in 44 bits. Each
+complex product takes three real multiplications, c (a + b) - b (c - d) and
+c (a + b) - a (c + d) for Y = a + jb and Z' = c + jd, with c + d and c - d
+formed once as the reference enters the taps. The segments of the five
+candidates end in different clocks, so one squarer and one score adder serve
+all of them. The squared magnitude is summed in its own clock before it is
+added to the score.
 
 The winner is the candidate with the largest T (the lower s on a tie), and
-the check passes when T_best >= 2 T_second. The result leaves on rsearch_o at
-most 24 clocks after R's last bin, with the carrier, epoch and frame of R.
+the check passes when T_best >= 2 T_second. The result leaves on rsearch_o
+17 clocks after R's last bin on bin_i, with the carrier, epoch and frame of R.
 
 .. list-table:: Result
    :header-rows: 1

@@ -226,21 +226,18 @@ module iw_sync_corr
     s6_de_new_q  <= $signed({1'b0, s5_in_pow_q}) - $signed({1'b0, s5_mid_pow_q});
   end
 
-  // running sums
+  // running sums, one adder set shared by the carriers in turn
   logic signed [CorrW-1:0] sum_re_q[NumCarriers], sum_im_q[NumCarriers];
   logic [EnergyW-1:0] energy_q[NumCarriers], energy_new_q[NumCarriers];
-  logic signed [CorrW-1:0] sum_re_next[NumCarriers], sum_im_next[NumCarriers];
-  logic [EnergyW-1:0] energy_next[NumCarriers], energy_new_next[NumCarriers];
+  logic signed [CorrW-1:0] sum_re_next, sum_im_next;
+  logic [EnergyW-1:0] energy_next, energy_new_next;
   logic s6_live;
 
-  // one adder set per carrier, so the carrier select follows the adders
   always_comb begin
-    for (int c = 0; c < NumCarriers; c++) begin
-      sum_re_next[c] = sum_re_q[c] + CorrW'(s6_dp_re_q);
-      sum_im_next[c] = sum_im_q[c] + CorrW'(s6_dp_im_q);
-      energy_next[c] = energy_q[c] + EnergyW'(s6_de_q);
-      energy_new_next[c] = energy_new_q[c] + EnergyW'(s6_de_new_q);
-    end
+    sum_re_next = sum_re_q[s6_q.carrier] + CorrW'(s6_dp_re_q);
+    sum_im_next = sum_im_q[s6_q.carrier] + CorrW'(s6_dp_im_q);
+    energy_next = energy_q[s6_q.carrier] + EnergyW'(s6_de_q);
+    energy_new_next = energy_new_q[s6_q.carrier] + EnergyW'(s6_de_new_q);
   end
 
   assign s6_live = s6_q.valid && (s6_q.epoch == epoch_i[s6_q.carrier]) && !restart_q[s6_q.carrier];
@@ -263,10 +260,10 @@ module iw_sync_corr
         end
       end
       if (s6_live) begin
-        sum_re_q[s6_q.carrier] <= sum_re_next[s6_q.carrier];
-        sum_im_q[s6_q.carrier] <= sum_im_next[s6_q.carrier];
-        energy_q[s6_q.carrier] <= energy_next[s6_q.carrier];
-        energy_new_q[s6_q.carrier] <= energy_new_next[s6_q.carrier];
+        sum_re_q[s6_q.carrier] <= sum_re_next;
+        sum_im_q[s6_q.carrier] <= sum_im_next;
+        energy_q[s6_q.carrier] <= energy_next;
+        energy_new_q[s6_q.carrier] <= energy_new_next;
       end
     end
   end
@@ -325,10 +322,10 @@ module iw_sync_corr
   end
 
   always_ff @(posedge clk_i) begin
-    s7_p_re_q <= sum_re_next[s6_q.carrier];
-    s7_p_im_q <= sum_im_next[s6_q.carrier];
-    s7_e_q <= energy_next[s6_q.carrier];
-    s7_e_new_q <= energy_new_next[s6_q.carrier];
+    s7_p_re_q <= sum_re_next;
+    s7_p_im_q <= sum_im_next;
+    s7_e_q <= energy_next;
+    s7_e_new_q <= energy_new_next;
 
     s8_p_re_q <= s7_p_re_q;
     s8_p_im_q <= s7_p_im_q;

@@ -19,6 +19,7 @@ module iw_sync_rsearch
   localparam int unsigned LastV = NumBinsOut - GuardBins - 1;
 
   typedef logic signed [RefW-1:0] ref_t;
+  typedef logic signed [RefW:0] ref_wide_t;
   typedef logic signed [SearchProdW-1:0] prod_t;
   typedef logic signed [SegmentW-1:0] seg_t;
   typedef logic [ScoreW-1:0] score_t;
@@ -66,12 +67,24 @@ module iw_sync_rsearch
   logic [VW-1:0] ref_addr;
   logic b1_valid_q, b1_first_q;
   cplx_t b1_data_q;
+  logic signed [SampleW:0] b1_data_sum_q;
   logic [2:0] b1_mod_q;
-  ref_t tap_re_q[Taps], tap_im_q[Taps];
+  ref_t tap_re_q[Taps];
+  ref_wide_t tap_sum_q[Taps], tap_diff_q[Taps];
+  ref_t ref_re, ref_im;
   logic [2:0] mod_q;
 
   assign ref_index = (VExtW + 1)'(row_v) + (VExtW + 1)'(GuardBins);
   assign ref_addr  = ref_index[VW-1:0];
+
+  always_comb begin
+    ref_re = '0;
+    ref_im = '0;
+    if ((ref_index >= 0) && (ref_index < (VExtW + 1)'(RefLength))) begin
+      ref_re = RefRe[ref_addr];
+      ref_im = RefIm[ref_addr];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -89,29 +102,24 @@ module iw_sync_rsearch
     if (row_valid) begin
       b1_first_q <= row_first;
       b1_data_q  <= row_data;
+      b1_data_sum_q <= (SampleW + 1)'(row_data.re) + (SampleW + 1)'(row_data.im);
       b1_mod_q   <= row_first ? 3'd1 : mod_q;
-      if ((ref_index >= 0) && (ref_index < (VExtW + 1)'(RefLength))) begin
-        tap_re_q[0] <= RefRe[ref_addr];
-        tap_im_q[0] <= RefIm[ref_addr];
-      end else begin
-        tap_re_q[0] <= '0;
-        tap_im_q[0] <= '0;
-      end
+      tap_re_q[0] <= ref_re;
+      tap_sum_q[0] <= ref_wide_t'(ref_re) + ref_wide_t'(ref_im);
+      tap_diff_q[0] <= ref_wide_t'(ref_re) - ref_wide_t'(ref_im);
       for (int k = 1; k < Taps; k++) begin
         tap_re_q[k] <= row_first ? '0 : tap_re_q[k-1];
-        tap_im_q[k] <= row_first ? '0 : tap_im_q[k-1];
+        tap_sum_q[k] <= row_first ? '0 : tap_sum_q[k-1];
+        tap_diff_q[k] <= row_first ? '0 : tap_diff_q[k-1];
       end
     end
   end
 
-  // partial products y z*
+  // Partial products of y z* in three real multiplications, with y = a + jb and z = c + jd:
+  // re = c (a + b) - b (c - d) and im = c (a + b) - a (c + d).
   logic b2_valid_q, b2_first_q;
   logic [2:0] b2_mod_q;
-  prod_t
-      b2_rr_q[NumCandidates],
-      b2_ii_q[NumCandidates],
-      b2_ir_q[NumCandidates],
-      b2_ri_q[NumCandidates];
+  prod_t b2_common_q[NumCandidates], b2_re_q[NumCandidates], b2_im_q[NumCandidates];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,10 +133,9 @@ module iw_sync_rsearch
     b2_first_q <= b1_first_q;
     b2_mod_q   <= b1_mod_q;
     for (int s = 0; s < NumCandidates; s++) begin
-      b2_rr_q[s] <= prod_t'(b1_data_q.re * tap_re_q[2*s]);
-      b2_ii_q[s] <= prod_t'(b1_data_q.im * tap_im_q[2*s]);
-      b2_ir_q[s] <= prod_t'(b1_data_q.im * tap_re_q[2*s]);
-      b2_ri_q[s] <= prod_t'(b1_data_q.re * tap_im_q[2*s]);
+      b2_common_q[s] <= prod_t'(b1_data_sum_q * tap_re_q[2*s]);
+      b2_re_q[s] <= prod_t'(b1_data_q.im * tap_diff_q[2*s]);
+      b2_im_q[s] <= prod_t'(b1_data_q.re * tap_sum_q[2*s]);
     end
   end
 
@@ -142,8 +149,8 @@ module iw_sync_rsearch
 
   always_comb begin
     for (int s = 0; s < NumCandidates; s++) begin
-      sum_re[s] = acc_re_q[s] + seg_t'(b2_rr_q[s]) + seg_t'(b2_ii_q[s]);
-      sum_im[s] = acc_im_q[s] + seg_t'(b2_ir_q[s]) - seg_t'(b2_ri_q[s]);
+      sum_re[s] = acc_re_q[s] + seg_t'(b2_common_q[s]) - seg_t'(b2_re_q[s]);
+      sum_im[s] = acc_im_q[s] + seg_t'(b2_common_q[s]) - seg_t'(b2_im_q[s]);
       closes[s] = b2_mod_q == 3'((2 * s) % 5);
     end
   end
@@ -185,18 +192,6 @@ module iw_sync_rsearch
   logic b4_valid_q, b4_first_q;
   logic signed [SquareInW-1:0] b3_sq_re, b3_sq_im;
   logic [2*SquareInW-1:0] b4_re_q, b4_im_q;
-  score_t score_q[NumCandidates];
-
-  score_t b4_power;
-  score_t score_next[NumCandidates];
-
-  // one adder per candidate, so the candidate select follows the adders
-  always_comb begin
-    b4_power = score_t'(b4_re_q) + score_t'(b4_im_q);
-    for (int s = 0; s < NumCandidates; s++) begin
-      score_next[s] = (b4_first_q ? '0 : score_q[s]) + b4_power;
-    end
-  end
 
   assign b3_sq_re = SquareInW'(b3_re_q >>> SegmentShift);
   assign b3_sq_im = SquareInW'(b3_im_q >>> SegmentShift);
@@ -214,11 +209,39 @@ module iw_sync_rsearch
     b4_cand_q <= b3_cand_q;
     b4_re_q <= (2 * SquareInW)'(b3_sq_re * b3_sq_re);
     b4_im_q <= (2 * SquareInW)'(b3_sq_im * b3_sq_im);
-    if (b4_valid_q) begin
+  end
+
+  // segment power
+  logic b5_valid_q, b5_first_q;
+  cand_t b5_cand_q;
+  score_t b5_power_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b5_valid_q <= 1'b0;
+    end else begin
+      b5_valid_q <= b4_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    b5_first_q <= b4_first_q;
+    b5_cand_q  <= b4_cand_q;
+    b5_power_q <= score_t'(b4_re_q) + score_t'(b4_im_q);
+  end
+
+  // scores, one adder shared by the candidates in turn
+  score_t score_q[NumCandidates];
+  score_t score_next;
+
+  assign score_next = (b5_first_q ? '0 : score_q[b5_cand_q]) + b5_power_q;
+
+  always_ff @(posedge clk_i) begin
+    if (b5_valid_q) begin
       for (int s = 0; s < NumCandidates; s++) begin
-        if (b4_cand_q == cand_t'(s)) begin
-          score_q[s] <= score_next[s];
-        end else if (b4_first_q) begin
+        if (b5_cand_q == cand_t'(s)) begin
+          score_q[s] <= score_next;
+        end else if (b5_first_q) begin
           score_q[s] <= '0;
         end
       end
@@ -270,7 +293,7 @@ module iw_sync_rsearch
           end
         end
         SearchCompare: begin
-          if (drain_q < 4'd4) begin
+          if (drain_q < 4'd5) begin
             drain_q <= drain_q + 1'b1;
           end else begin
             cmp_q <= cmp_q + 1'b1;

@@ -33,8 +33,11 @@ module iw_sync_vector
   vec_state_e state_q;
   carrier_t sel_q;
   logic [IterW-1:0] iter_q;
+  logic add_q;
   vec_t x_q, y_q;
+  vec_t shift_x_q, shift_y_q;
   logic signed [AngleW-1:0] z_q;
+  logic signed [AngleW-1:0] atan_q;
 
   logic pick_valid;
   carrier_t pick;
@@ -50,11 +53,17 @@ module iw_sync_vector
     end
   end
 
-  vec_t start_x, start_y, shift_x, shift_y;
+  vec_t start_x, start_y;
   assign start_x = VecW'(pend_re_q[pick]);
   assign start_y = VecW'(pend_im_q[pick]);
-  assign shift_x = x_q >>> iter_q;
-  assign shift_y = y_q >>> iter_q;
+
+  // Each iteration takes two clocks, the variable shift in the first and the additions in the
+  // second, because shifter and adder in one clock miss the period.
+  always_ff @(posedge clk_i) begin
+    shift_x_q <= x_q >>> iter_q;
+    shift_y_q <= y_q >>> iter_q;
+    atan_q    <= CordicAtan[iter_q];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -66,6 +75,7 @@ module iw_sync_vector
       state_q <= VecIdle;
       sel_q   <= '0;
       iter_q  <= '0;
+      add_q   <= 1'b0;
       x_q     <= '0;
       y_q     <= '0;
       z_q     <= '0;
@@ -76,6 +86,7 @@ module iw_sync_vector
             pending_q[pick] <= 1'b0;
             sel_q <= pick;
             iter_q <= '0;
+            add_q <= 1'b0;
             state_q <= VecRun;
 
             // left half plane turns by half a turn first
@@ -91,18 +102,21 @@ module iw_sync_vector
           end
         end
         VecRun: begin
-          if (y_q >= 0) begin
-            x_q <= x_q + shift_y;
-            y_q <= y_q - shift_x;
-            z_q <= z_q + CordicAtan[iter_q];
-          end else begin
-            x_q <= x_q - shift_y;
-            y_q <= y_q + shift_x;
-            z_q <= z_q - CordicAtan[iter_q];
-          end
-          iter_q <= iter_q + 1'b1;
-          if (iter_q == IterW'(CordicStages - 1)) begin
-            state_q <= VecDone;
+          add_q <= !add_q;
+          if (add_q) begin
+            if (y_q >= 0) begin
+              x_q <= x_q + shift_y_q;
+              y_q <= y_q - shift_x_q;
+              z_q <= z_q + atan_q;
+            end else begin
+              x_q <= x_q - shift_y_q;
+              y_q <= y_q + shift_x_q;
+              z_q <= z_q - atan_q;
+            end
+            iter_q <= iter_q + 1'b1;
+            if (iter_q == IterW'(CordicStages - 1)) begin
+              state_q <= VecDone;
+            end
           end
         end
         VecDone: begin
