@@ -461,7 +461,8 @@ iw_ddc_hb1 alone (make test-ddc-hb1-saturation). The test drives the mixer
 word directly with 22-bit values up to full scale, set against the signs of
 the taps, and compares every output with the HB1 equation above as the
 bit-exact model (dv/model/iwmodel/ddc.py) computes it. Both parts reach both
-limits, and values 3 LSB either side of the limit are included.
+limits, and input levels that put the output just inside and just past a
+limit are included.
 
 .. list-table::
    :header-rows: 1
