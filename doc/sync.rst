@@ -316,14 +316,15 @@ at acquisition. In the RTL each product is summed at full precision,
 C_s is taken >>> 12 to 18 bits, and T_s is accumulated in 44 bits. Each
 complex product takes three real multiplications, c (a + b) - b (c - d) and
 c (a + b) - a (c + d) for Y = a + jb and Z' = c + jd, with c + d and c - d
-formed once as the reference enters the taps. The segments of the five
+formed once as the reference enters the taps. The reference table is read
+in a clock of its own, because its decoder has hundreds of loads. The segments of the five
 candidates end in different clocks, so one squarer and one score adder serve
 all of them. The squared magnitude is summed in its own clock before it is
 added to the score.
 
 The winner is the candidate with the largest T (the lower s on a tie), and
 the check passes when T_best >= 2 T_second. The result leaves on rsearch_o
-17 clocks after R's last bin on bin_i, with the carrier, epoch and frame of R.
+18 clocks after R's last bin on bin_i, with the carrier, epoch and frame of R.
 
 .. list-table:: Result
    :header-rows: 1

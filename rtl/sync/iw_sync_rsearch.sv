@@ -65,52 +65,65 @@ module iw_sync_rsearch
   // reference taps, z(v + 4) down to z(v - 4)
   logic signed [VExtW:0] ref_index;
   logic [VW-1:0] ref_addr;
+  logic b0_valid_q, b0_first_q;
+  cplx_t b0_data_q;
+  logic [2:0] b0_mod_q;
+  ref_t entry_re_q, entry_im_q;
   logic b1_valid_q, b1_first_q;
   cplx_t b1_data_q;
   logic signed [SampleW:0] b1_data_sum_q;
   logic [2:0] b1_mod_q;
   ref_t tap_re_q[Taps];
   ref_wide_t tap_sum_q[Taps], tap_diff_q[Taps];
-  ref_t ref_re, ref_im;
   logic [2:0] mod_q;
 
   assign ref_index = (VExtW + 1)'(row_v) + (VExtW + 1)'(GuardBins);
   assign ref_addr  = ref_index[VW-1:0];
 
-  always_comb begin
-    ref_re = '0;
-    ref_im = '0;
-    if ((ref_index >= 0) && (ref_index < (VExtW + 1)'(RefLength))) begin
-      ref_re = RefRe[ref_addr];
-      ref_im = RefIm[ref_addr];
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      b0_valid_q <= 1'b0;
       b1_valid_q <= 1'b0;
       mod_q <= '0;
     end else begin
-      b1_valid_q <= row_valid;
+      b0_valid_q <= row_valid;
+      b1_valid_q <= b0_valid_q;
       if (row_valid) begin
         mod_q <= row_first ? 3'd2 : ((mod_q == 3'd4) ? 3'd0 : mod_q + 1'b1);
       end
     end
   end
 
+  // The table read takes a clock of its own, because its decoder has hundreds of loads. The sum
+  // and difference of the reference are formed in the next clock, as the taps take it.
   always_ff @(posedge clk_i) begin
     if (row_valid) begin
-      b1_first_q <= row_first;
-      b1_data_q  <= row_data;
-      b1_data_sum_q <= (SampleW + 1)'(row_data.re) + (SampleW + 1)'(row_data.im);
-      b1_mod_q   <= row_first ? 3'd1 : mod_q;
-      tap_re_q[0] <= ref_re;
-      tap_sum_q[0] <= ref_wide_t'(ref_re) + ref_wide_t'(ref_im);
-      tap_diff_q[0] <= ref_wide_t'(ref_re) - ref_wide_t'(ref_im);
+      b0_first_q <= row_first;
+      b0_data_q  <= row_data;
+      b0_mod_q   <= row_first ? 3'd1 : mod_q;
+      if ((ref_index >= 0) && (ref_index < (VExtW + 1)'(RefLength))) begin
+        entry_re_q <= RefRe[ref_addr];
+        entry_im_q <= RefIm[ref_addr];
+      end else begin
+        entry_re_q <= '0;
+        entry_im_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b0_valid_q) begin
+      b1_first_q <= b0_first_q;
+      b1_data_q  <= b0_data_q;
+      b1_data_sum_q <= (SampleW + 1)'(b0_data_q.re) + (SampleW + 1)'(b0_data_q.im);
+      b1_mod_q   <= b0_mod_q;
+      tap_re_q[0] <= entry_re_q;
+      tap_sum_q[0] <= ref_wide_t'(entry_re_q) + ref_wide_t'(entry_im_q);
+      tap_diff_q[0] <= ref_wide_t'(entry_re_q) - ref_wide_t'(entry_im_q);
       for (int k = 1; k < Taps; k++) begin
-        tap_re_q[k] <= row_first ? '0 : tap_re_q[k-1];
-        tap_sum_q[k] <= row_first ? '0 : tap_sum_q[k-1];
-        tap_diff_q[k] <= row_first ? '0 : tap_diff_q[k-1];
+        tap_re_q[k] <= b0_first_q ? '0 : tap_re_q[k-1];
+        tap_sum_q[k] <= b0_first_q ? '0 : tap_sum_q[k-1];
+        tap_diff_q[k] <= b0_first_q ? '0 : tap_diff_q[k-1];
       end
     end
   end
@@ -293,7 +306,7 @@ module iw_sync_rsearch
           end
         end
         SearchCompare: begin
-          if (drain_q < 4'd5) begin
+          if (drain_q < 4'd6) begin
             drain_q <= drain_q + 1'b1;
           end else begin
             cmp_q <= cmp_q + 1'b1;
