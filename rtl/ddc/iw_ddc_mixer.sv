@@ -158,7 +158,8 @@ module iw_ddc_mixer
       z_q[i+1] <= angle_t'(next);
     end
 
-    `IW_ASSERT(AngleFits, (z_q[i] > Bound) || (z_q[i] < -Bound) ||
+    `IW_ASSERT(AngleFits,
+               (z_q[i] > Bound) || (z_q[i] < -Bound) ||
                           (angle_t'(next) == z_q[i] + (negative[i] ? angle_t'(Atan[i]) : -angle_t'(Atan[i]))))
   end
 

@@ -114,15 +114,15 @@ module iw_sync_rsearch
   always_ff @(posedge clk_i) begin
     if (b0_valid_q) begin
       b1_first_q <= b0_first_q;
-      b1_data_q  <= b0_data_q;
+      b1_data_q <= b0_data_q;
       b1_data_sum_q <= (SampleW + 1)'(b0_data_q.re) + (SampleW + 1)'(b0_data_q.im);
-      b1_mod_q   <= b0_mod_q;
+      b1_mod_q <= b0_mod_q;
       tap_re_q[0] <= entry_re_q;
       tap_sum_q[0] <= ref_wide_t'(entry_re_q) + ref_wide_t'(entry_im_q);
       tap_diff_q[0] <= ref_wide_t'(entry_re_q) - ref_wide_t'(entry_im_q);
       for (int k = 1; k < Taps; k++) begin
-        tap_re_q[k] <= b0_first_q ? '0 : tap_re_q[k-1];
-        tap_sum_q[k] <= b0_first_q ? '0 : tap_sum_q[k-1];
+        tap_re_q[k]   <= b0_first_q ? '0 : tap_re_q[k-1];
+        tap_sum_q[k]  <= b0_first_q ? '0 : tap_sum_q[k-1];
         tap_diff_q[k] <= b0_first_q ? '0 : tap_diff_q[k-1];
       end
     end
@@ -226,7 +226,7 @@ module iw_sync_rsearch
 
   // segment power
   logic b5_valid_q, b5_first_q;
-  cand_t b5_cand_q;
+  cand_t  b5_cand_q;
   score_t b5_power_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
