@@ -56,8 +56,8 @@ module iw_ddc_hb2
   carrier_t odd_carrier;
   hb1_cplx_t even_in;
   hb1_cplx_t odd_in;
-  hb1_cplx_t [EvenLineLen-1:0] even_q;
-  hb1_cplx_t [OddLineLen-1:0] odd_q;
+  hb1_cplx_t even_q[EvenLineLen];
+  hb1_cplx_t odd_q[OddLineLen];
   hb1_cplx_t tap[EvenLen];
   hb1_cplx_t center;
 
@@ -110,8 +110,14 @@ module iw_ddc_hb2
   // end of the odd line. A restart does not clear them. Until every sample of the taps is from
   // after the restart the run counters mark the carrier's outputs invalid and zero.
   always_ff @(posedge clk_i) begin
-    even_q <= {even_q[EvenLineLen-2:0], even_in};
-    odd_q  <= {odd_q[OddLineLen-2:0], odd_in};
+    even_q[0] <= even_in;
+    for (int k = 1; k < EvenLineLen; k++) begin
+      even_q[k] <= even_q[k-1];
+    end
+    odd_q[0] <= odd_in;
+    for (int k = 1; k < OddLineLen; k++) begin
+      odd_q[k] <= odd_q[k-1];
+    end
   end
 
   // taps of the carrier in turn
