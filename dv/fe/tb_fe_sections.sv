@@ -4,6 +4,7 @@ module tb_fe_sections;
   localparam int unsigned DataW = 20;
   localparam longint unsigned LoopCoef = 64'(HbCoef[1][2]);
   localparam longint unsigned SerialCoef = 64'(BpCoef[3][2]);
+  localparam longint unsigned PairedCoef = 64'(BpCoef[1][2]);
   localparam int unsigned ShiftW = 2 * CoefFracW;
   localparam int unsigned SumW = DataW + ShiftW + 2;
   // clocks of zero input after which the sections are zero, from |a| and the word width
@@ -86,6 +87,95 @@ module tb_fe_sections;
   UnfoldMatchesSerial :
   assert property (@(posedge clk) disable iff (!rst_n) loop_out == serial_q)
   else $error("unfolded section differs from the serial form");
+
+  // single-multiplier section in both modes against the serial section, clock by clock
+  logic [DataW-1:0] single_in;
+  logic [DataW-1:0] single_bandpass_out;
+  logic [DataW-1:0] single_halfband_out;
+  logic [DataW-1:0] single_bandpass_reference;
+  logic [DataW-1:0] single_halfband_reference;
+  logic             odd_q;
+  logic             step_q;
+  logic             running_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      odd_q     <= 1'b0;
+      step_q    <= 1'b0;
+      running_q <= 1'b0;
+    end else begin
+      odd_q     <= !odd_q;
+      step_q    <= !odd_q;
+      running_q <= 1'b1;
+    end
+  end
+
+  iw_fe_ap_single #(
+      .DataW    (DataW),
+      .CoefFracW(CoefFracW),
+      .Coef     (SerialCoef),
+      .HbCoef   (LoopCoef)
+  ) u_single_bandpass (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .clear_i   (1'b0),
+      .halfband_i(1'b0),
+      .odd_pair_i(odd_q),
+      .data_i    (single_in),
+      .data_o    (single_bandpass_out)
+  );
+
+  iw_fe_ap_serial #(
+      .DataW    (DataW),
+      .CoefFracW(CoefFracW),
+      .Coef     (SerialCoef)
+  ) u_single_bandpass_reference (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .clear_i (1'b0),
+      .enable_i(step_q),
+      .data_i  (single_in),
+      .data_o  (single_bandpass_reference)
+  );
+
+  iw_fe_ap_single #(
+      .DataW    (DataW),
+      .CoefFracW(CoefFracW),
+      .Coef     (PairedCoef),
+      .HbCoef   (LoopCoef)
+  ) u_single_halfband (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .clear_i   (1'b0),
+      .halfband_i(1'b1),
+      .odd_pair_i(odd_q),
+      .data_i    (single_in),
+      .data_o    (single_halfband_out)
+  );
+
+  // the section's mode register holds its reset value in the first clock
+  iw_fe_ap_serial #(
+      .DataW    (DataW),
+      .CoefFracW(CoefFracW),
+      .Coef     (LoopCoef)
+  ) u_single_halfband_reference (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .clear_i (1'b0),
+      .enable_i(running_q),
+      .data_i  (single_in),
+      .data_o  (single_halfband_reference)
+  );
+
+  SingleBandpassMatchesSerial :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   single_bandpass_out == single_bandpass_reference)
+  else $error("single-multiplier bandpass section differs from the serial section");
+
+  SingleHalfbandMatchesSerial :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   single_halfband_out == single_halfband_reference)
+  else $error("single-multiplier halfband section differs from the serial section");
 
   // look-ahead with non-rounding widths against the original serial allpass
   logic   [1:0][      7:0] exact_value;
@@ -246,6 +336,7 @@ module tb_fe_sections;
     exact_value = '0;
     decay_serial_in = '0;
     decay_loop_in = '0;
+    single_in = '0;
     zero_clocks = 0;
     serial_zero_after = -1;
     loop_zero_after = -1;
@@ -263,6 +354,7 @@ module tb_fe_sections;
       active = int'($urandom_range(64, 1));
       repeat (active) begin
         loop_in = {random_sample(kind), random_sample(kind)};
+        single_in = random_sample(kind);
         decay_serial_in = random_sample(kind);
         decay_loop_in = {random_sample(kind), random_sample(kind)};
         @(posedge clk);
@@ -272,7 +364,8 @@ module tb_fe_sections;
       decay_serial_in = '0;
       decay_loop_in = '0;
       for (int i = 0; i < SerialBound + 8; i++) begin
-        loop_in = {random_sample(kind), random_sample(kind)};
+        loop_in   = {random_sample(kind), random_sample(kind)};
+        single_in = random_sample(kind);
         // a short exact trial from reset every few clocks
         if (i % (ExactDepth + 4) == 0) begin
           exact_rst_n = 1'b0;

@@ -1,4 +1,4 @@
-FE_FORMAL_JOBS := formal-fe-unfold formal-fe-unfold-bmc formal-fe-exact formal-fe-decay
+FE_FORMAL_JOBS := formal-fe-unfold formal-fe-unfold-bmc formal-fe-exact formal-fe-decay formal-fe-decay-single formal-fe-single
 FORMAL_JOBS += $(FE_FORMAL_JOBS)
 
 FE_FORMAL_BUILD := $(BUILD)/fe/formal
@@ -10,6 +10,8 @@ FE_SBY_formal-fe-unfold := fe_unfold.sby prove
 FE_SBY_formal-fe-unfold-bmc := fe_unfold.sby bmc
 FE_SBY_formal-fe-exact := fe_exact.sby
 FE_SBY_formal-fe-decay := fe_decay.sby
+FE_SBY_formal-fe-decay-single := fe_decay_single.sby
+FE_SBY_formal-fe-single := fe_single.sby
 
 $(FE_FORMAL_JOBS): formal-fe-%:
 	mkdir -p $(FE_FORMAL_BUILD)

@@ -47,8 +47,9 @@ module iw_fe_ap_lookahead #(
         .OutW(SumW),
         .Coef(CoefShifted)
     ) u_now_mul (
-        .data_i   (history[phase][0]),
-        .product_o(now_term)
+        .data_i     (history[phase][0]),
+        .alternate_i(1'b0),
+        .product_o  (now_term)
     );
 
     iw_fe_cmul #(
@@ -56,8 +57,9 @@ module iw_fe_ap_lookahead #(
         .OutW(SumW),
         .Coef(Complement)
     ) u_last_mul (
-        .data_i   (history[phase][1]),
-        .product_o(last_term)
+        .data_i     (history[phase][1]),
+        .alternate_i(1'b0),
+        .product_o  (last_term)
     );
 
     iw_fe_cmul #(
@@ -65,8 +67,9 @@ module iw_fe_ap_lookahead #(
         .OutW(SumW),
         .Coef(CoefShifted)
     ) u_oldest_mul (
-        .data_i   (history[phase][2]),
-        .product_o(oldest_term)
+        .data_i     (history[phase][2]),
+        .alternate_i(1'b0),
+        .product_o  (oldest_term)
     );
 
     assign feed_d[phase] = now_term + last_term - oldest_term;
@@ -77,8 +80,9 @@ module iw_fe_ap_lookahead #(
         .OutW(SumW),
         .Coef(CoefSquare)
     ) u_loop_mul (
-        .data_i   (output_q[phase]),
-        .product_o(loop_term)
+        .data_i     (output_q[phase]),
+        .alternate_i(1'b0),
+        .product_o  (loop_term)
     );
 
     assign sum = feed_q[phase] + loop_term;

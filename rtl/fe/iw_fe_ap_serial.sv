@@ -33,8 +33,9 @@ module iw_fe_ap_serial #(
       .OutW(SumW),
       .Coef(Coef)
   ) u_input_mul (
-      .data_i   (data_i),
-      .product_o(input_term)
+      .data_i     (data_i),
+      .alternate_i(1'b0),
+      .product_o  (input_term)
   );
 
   assign feed_d = input_term + (SumW'(input_q) <<< CoefFracW);
@@ -45,8 +46,9 @@ module iw_fe_ap_serial #(
       .OutW(SumW),
       .Coef(Coef)
   ) u_output_mul (
-      .data_i   (output_q),
-      .product_o(output_term)
+      .data_i     (output_q),
+      .alternate_i(1'b0),
+      .product_o  (output_term)
   );
 
   assign sum = feed_q - output_term;

@@ -74,52 +74,33 @@ module iw_fe_stage2
     end
   end
 
-  // halfband, U[2r] to branch 0 and U[2r-1] to branch 1
-  logic [1:0][Sections:0][DataW-1:0] hb_chain;
+  // sections of the four bandpass branches, the halfband runs on those of branches 0 and 1
+  logic                              halfband;
+  logic [3:0][Sections:0][DataW-1:0] chain;
 
-  assign hb_chain[0][0] = select_q[0];
-  assign hb_chain[1][0] = previous_q[1];
+  assign halfband = stage2_i != FiltBp;
 
-  for (genvar branch = 0; branch < 2; branch++) begin : g_hb_branch
+  // U[4q], U[4q+1], U[4q-2], U[4q-1] for the bandpass, U[2r] and U[2r-1] for the halfband
+  assign chain[0][0] = select_q[0];
+  assign chain[1][0] = halfband ? previous_q[1] : select_q[1];
+  assign chain[2][0] = previous_q[0];
+  assign chain[3][0] = previous_q[1];
+
+  for (genvar branch = 0; branch < 4; branch++) begin : g_branch
     for (genvar section = 0; section < Sections; section++) begin : g_section
-      iw_fe_ap_serial #(
+      iw_fe_ap_single #(
           .DataW    (DataW),
           .CoefFracW(CoefFracW),
-          .Coef     (64'(HbCoef[branch][section]))
+          .Coef     (64'(BpCoef[branch][section])),
+          .HbCoef   (branch < 2 ? 64'(HbCoef[branch][section]) : 64'd0)
       ) u_section (
-          .clk_i   (clk_i),
-          .rst_ni  (rst_ni),
-          .clear_i (clear),
-          .enable_i(1'b1),
-          .data_i  (hb_chain[branch][section]),
-          .data_o  (hb_chain[branch][section+1])
-      );
-    end
-  end
-
-  // bandpass at quarter rate, stepped when the pair U[4q], U[4q+1] is selected
-  logic                              bp_step;
-  logic [3:0][Sections:0][DataW-1:0] bp_chain;
-
-  assign bp_step = !select_phase_q[0];
-  assign bp_chain[0][0] = select_q[0];
-  assign bp_chain[1][0] = select_q[1];
-  assign bp_chain[2][0] = previous_q[0];
-  assign bp_chain[3][0] = previous_q[1];
-
-  for (genvar branch = 0; branch < 4; branch++) begin : g_bp_branch
-    for (genvar section = 0; section < Sections; section++) begin : g_section
-      iw_fe_ap_serial #(
-          .DataW    (DataW),
-          .CoefFracW(CoefFracW),
-          .Coef     (64'(BpCoef[branch][section]))
-      ) u_section (
-          .clk_i   (clk_i),
-          .rst_ni  (rst_ni),
-          .clear_i (clear),
-          .enable_i(bp_step),
-          .data_i  (bp_chain[branch][section]),
-          .data_o  (bp_chain[branch][section+1])
+          .clk_i     (clk_i),
+          .rst_ni    (rst_ni),
+          .clear_i   (clear),
+          .halfband_i(halfband),
+          .odd_pair_i(phase_i[0]),
+          .data_i    (chain[branch][section]),
+          .data_o    (chain[branch][section+1])
       );
     end
   end
@@ -136,14 +117,17 @@ module iw_fe_stage2
   logic        [  FeW-1:0]          bp_odd_q;
   logic        [  FeW-1:0]          bp_d;
   logic        [  FeW-1:0]          out_q;
+  logic                             bp_step;
 
-  assign hb_sum = extend(hb_chain[0][Sections]) + extend(hb_chain[1][Sections]);
-  assign hb_difference = extend(hb_chain[0][Sections]) - extend(hb_chain[1][Sections]);
+  assign bp_step = !select_phase_q[0];
+
+  assign hb_sum = extend(chain[0][Sections]) + extend(chain[1][Sections]);
+  assign hb_difference = extend(chain[0][Sections]) - extend(chain[1][Sections]);
   assign hb_d = scale((stage2_i == FiltHp) ? hb_difference : hb_sum);
 
   always_comb begin
-    bp_even = extend(bp_chain[0][Sections]) - extend(bp_chain[2][Sections]);
-    bp_odd  = extend(bp_chain[1][Sections]) - extend(bp_chain[3][Sections]);
+    bp_even = extend(chain[0][Sections]) - extend(chain[2][Sections]);
+    bp_odd  = extend(chain[1][Sections]) - extend(chain[3][Sections]);
     if (bp_negate_q) begin
       bp_even = -bp_even;
       bp_odd  = -bp_odd;
