@@ -115,9 +115,44 @@ and sample n + 1 arrive in the same clock, so the even and odd samples form
 two independent loops, each holding one constant multiply by C^2 and one add.
 v[n] is computed in the pipeline stage before the loop.
 
-Every constant multiply is a sum of shifted copies of its input, one per
-nonzero digit of the constant in canonic signed-digit form. The digits
-follow from the integers below and are printed by ``gen_filters.py --rst``.
+Section forms
+~~~~~~~~~~~~~
+
+Three section forms realize these two recursions. Each sum is the same
+integer in every form, so the forms are bit-exact with the equations above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Form
+     - Used in
+     - Loop
+     - Clocks per loop
+   * - serial
+     - stage-1 bandpass
+     - C y[n-1] subtracted from the registered feed-forward term
+       C X[n] + 2^14 X[n-1]
+     - 1
+   * - look-ahead
+     - stage-1 halfband
+     - C^2 y[n-2] added to the registered v[n]
+     - 1
+   * - single-multiplier
+     - stage 2
+     - bandpass: d = y[n-1] - X[n] is registered in the first clock of a
+       step, and 2^14 X[n-1] - C d is quantized in the second. Halfband:
+       as the serial form, with C taken from the halfband table
+     - 2 (bandpass), 1 (halfband)
+
+Every constant multiply is a sum of shifted copies of its input, one term
+per nonzero digit of the constant in canonic signed-digit form. The terms
+are generated from the integers of the coefficient table, so a new table
+needs no change to the RTL. Each multiply is written as one multi-operand
+add, which synthesis builds as a carry-save tree with a single
+carry-propagate add. A section that serves both the halfband and the
+bandpass gates the terms of each digit position with its mode, so both
+coefficients share one tree. The quantizer after the loop sum truncates
+toward zero and then saturates to 20 bits.
 
 Coefficients
 ------------
@@ -200,8 +235,8 @@ Stage 2
 
 Each carrier selects one stage-1 output U, the one named by its plan
 (stage1). Stage 2 uses the same filters and the same coefficients at half
-the rate, all through serial sections, and scales the result to the 16-bit
-output with three fraction bits:
+the rate, and scales the result to the 16-bit output with three fraction
+bits:
 
 .. code-block:: text
 
@@ -213,6 +248,17 @@ output with three fraction bits:
 with s0[q] = U[4q], s1[q] = U[4q+1], s2[q] = U[4q-2] and s3[q] = U[4q-1]
 for the bandpass. The indices m of U and q count from reset, so the
 bandpass sign does not depend on when the carrier was restarted.
+
+A plan uses either the halfband or the bandpass at stage 2, so each carrier
+holds only the twelve sections of the bandpass, all in the single-multiplier
+form. For a halfband plan, the sections of bandpass branches 0 and 1 take the
+halfband coefficients of branches 0 and 1 and step every clock, branch 1 reads
+U[2r-1] instead of U[4q+1], and branches 2 and 3 stay idle. For a bandpass
+plan, every section steps in the clocks that select the pair U[4q], U[4q+1].
+Each section holds its own mode and step registers, loaded from the plan and
+the stage-1 pair phase one clock ahead, so no select drives every section of
+a carrier. The mode register lags the plan by one clock, which is harmless
+because a new plan starts from cleared sections with zero input.
 
 Word widths
 -----------
@@ -232,9 +278,13 @@ Word widths
      - 20
      - 6
      - saturated, four times ADC full scale
-   * - serial section sum
+   * - serial and single-multiplier section sum
      - 36
      - 20
+     - exact
+   * - single-multiplier difference d
+     - 21
+     - 6
      - exact
    * - look-ahead section sum
      - 50
@@ -358,7 +408,8 @@ Proofs
 
 The proofs run under ``make formal`` at reduced widths. Each property is
 also checked as concurrent SVA at full width in the test-fe-sections
-testbench.
+testbench, except the decay of the single-multiplier section, which follows
+there from its clock-by-clock equality with the serial section.
 
 .. list-table::
    :header-rows: 1
@@ -387,6 +438,18 @@ testbench.
        18 clocks
      - 8-bit words, a = 7/8
      - bmc depth 32
+   * - formal-fe-decay-single
+     - from any state and with zero input, every register of the
+       single-multiplier section is zero after 32 clocks as a halfband
+       section and after 30 clocks as a bandpass section
+     - 8-bit words, halfband a = 7/8, bandpass a = 5/8
+     - bmc depth 34
+   * - formal-fe-single
+     - the single-multiplier section equals the serial section of the same
+       coefficient, clock by clock, as a bandpass section stepping every
+       other clock and as a halfband section stepping every clock
+     - 8-bit words, bandpass a = 7/8, halfband a = 5/8
+     - 9 clocks from reset, bmc depth 9
 
 At full width the bounds follow from the magnitude of a. With 20-bit words
 the serial section with the largest coefficient (15776) is zero at most 360
@@ -425,5 +488,6 @@ rules above and the bit-exact transaction model (dv/model/iwmodel/fe.py).
        against the bit-exact model
      - 55,279 samples equal; pass
    * - test-fe-sections
-     - the three section properties as concurrent SVA at full width
+     - the section properties as concurrent SVA at full width, with the
+       single-multiplier section against the serial section in both modes
      - pass
