@@ -1,4 +1,4 @@
-FE_FORMAL_JOBS := formal-fe-unfold formal-fe-exact formal-fe-decay
+FE_FORMAL_JOBS := formal-fe-unfold formal-fe-exact formal-fe-decay formal-fe-decay-single formal-fe-single
 FORMAL_JOBS += $(FE_FORMAL_JOBS)
 
 # the unbounded formal-fe-unfold covers every depth of this one, which runs on its own
@@ -13,6 +13,8 @@ FE_SBY_formal-fe-unfold := fe_unfold.sby prove
 FE_SBY_formal-fe-unfold-bmc := fe_unfold.sby bmc
 FE_SBY_formal-fe-exact := fe_exact.sby
 FE_SBY_formal-fe-decay := fe_decay.sby
+FE_SBY_formal-fe-decay-single := fe_decay_single.sby
+FE_SBY_formal-fe-single := fe_single.sby
 
 $(FE_FORMAL_JOBS) $(FE_FORMAL_EXTRA): formal-fe-%:
 	mkdir -p $(FE_FORMAL_BUILD)
