@@ -15,11 +15,19 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``make test-fe-alias-chain`` fails
-     - With stage 1 bandpass and stage 2 lowpass, two alias paths land on the
-       same output frequency and add, so the chain gives 72.79 dB against the
-       74 dB target (bandpass then highpass gives 74.00 dB). Each stage alone
-       reaches 75.7 to 78.2 dB.
+   * - ``make test-top-sco-floor`` fails
+     - At ±50 ppm the noiseless EVM is -31.9 and -32.0 dB against the ideal
+       receiver's -33.5 and -33.6 dB, 1.6 to 1.7 dB above it against the
+       1 dB margin of the synchronization chapter. The same estimator loses
+       1.4 to 1.5 dB against the ideal receiver with white noise at that
+       level and no clock offset, so the loss is the noise gain of the pilot
+       interpolation and not the offset tracking.
+   * - ``make test-top-restart-clock`` fails
+     - A data symbol whose first sample leaves the framer in its carrier's
+       restart clock is already masked by the new epoch, so it raises no
+       data_start event and is neither delivered nor counted in CNT_DISCARD
+       (expected 3, observed 2). The same case with an out_admit event in
+       the restart clock passes.
 
 Missed targets
 --------------
@@ -32,40 +40,39 @@ Missed targets
      - Best figure and reason
    * - Any carrier under 10 % of a stage's input rate fits one front-end
        filter
-     - 8.03 % (``scripts/gen_filters.py``). With three allpass sections per
-       branch and 78 dB in double precision the passband overlap cannot
-       reach 10 %; even at 74 dB per filter it reaches about 8.7 %. A
-       carrier band with offset margin is 9.47 % of the stage-2 input rate,
-       so centers in six windows of about 2.2 MHz (27.5-29.7, 47.1-49.3,
-       65.9-68.1, 85.5-87.7, 104.3-106.5 and 123.9-126.1 MHz) have no stage
-       plan and report a configuration error. Fifteen optimizer starts and
-       an order check were tried. More sections in some branches would be
-       needed.
-   * - Swept-tone alias attenuation of at least 74 dB through every stage
-       choice
-     - Met for every single stage (75.74 dB worst, ``make test-fe-alias``);
-       the two-stage chain misses it for bandpass then lowpass (72.79 dB,
-       above).
-
+     - 8.08 % (``make fe-filters``), after a second design of the
+       fourth-band by continuation over its transition width. With three
+       allpass sections per branch, 78 dB in double precision needs a
+       fourth-band transition half-width of at least 0.0202 of the input
+       rate, where 10 % needs 0.0015, and the halfband's edge is already at
+       its 78 dB limit of 0.2263. The requirement and the filter order
+       conflict. Centres below 9.6 MHz and above 144.0 MHz and in six
+       windows of 2.14 MHz (27.4875-29.625, 47.175-49.3125, 65.8875-68.025,
+       85.575-87.7125, 104.2875-106.425 and 123.975-126.1125 MHz) have no
+       plan and report a configuration error. The outer two ranges are
+       refused because the carrier's mirror would pass the DDC halfbands.
    * - Setup timing at 76.8 MHz
-     - Not met. One full-design synthesis (``make synth``, slow corner, before
-       placement) gave iw_chest -41.24 ns, iw_sync -12.94 ns, iw_ddc
-       -2.63 ns and iw_fft -0.57 ns, with iw_eq (+4.76 ns) and iw_csr
-       (+4.04 ns) met and iw_fe still a placeholder. One pipelining pass
-       followed, measured unit by unit with ``make synth-unit``: iw_fft met
-       (+1.25 ns), iw_ddc -0.06 ns (15 endpoints, 14 of them the restart
-       input's fanout in the unit run), iw_sync -0.55 ns (16 endpoints in
-       the integer offset scores and the vectoring CORDIC), iw_chest -5.12 ns
-       in its last synthesized run (capture RAM read address, CORDIC shift,
-       measurement product) with a pipelined job setup that broke the
-       retune case (an assertion on a lost reference sum) and was therefore
-       withdrawn, so the committed iw_chest is the one at -41.24 ns; and
-       iw_fe -11.68 ns (4,437 endpoints, stage-2 phase select into the
-       bandpass sections), which has had no pass yet.
+     - Not shown for the full design. ``make synth`` of the whole design has
+       not been run on this RTL, because synthesis of iw_fe alone takes more
+       than an hour on the build machine. Unit by unit at the slow corner
+       before placement (``make synth-unit``), iw_chest has +0.27 ns,
+       iw_sync +0.81 ns and iw_ddc +0.54 ns on their internal paths with no
+       failing endpoint, iw_eq +1.37 ns and iw_csr +1.75 ns. iw_fft had
+       +1.25 ns before this landing and is unchanged. iw_fe has no figure
+       after its change: its previous figure was -11.68 ns over 4,437
+       endpoints, and its stage-2 sections alone now meet one clock with
+       +4.64 ns in a synthesis of one carrier's stage 2 outside the make
+       targets. The explicit carry-save form of the section loops was built
+       and left out, because it made the look-ahead proofs time out.
    * - Size
-     - About 1.36 million cells: iw_fe 413,000, iw_chest 270,000, iw_ddc
-       262,000, iw_sync 226,000, iw_fft 135,000, iw_eq 43,000, iw_csr 12,000
-       (``make synth-unit``; iw_eq and iw_csr from ``make synth``).
+     - About 1.1 million cells by unit figures: iw_fe about 279,000
+       (estimated from its stage 2, down from 413,000), iw_ddc 210,487,
+       iw_sync 210,201, iw_chest 218,008 (down from 268,000), iw_fft
+       136,000, iw_eq 43,301 and iw_csr 11,917 (``make synth-unit``). In
+       iw_chest 113,738 of the cells are single buffers that the flow's
+       mapping script inserts.
+   * - EVM within 1 dB of the ideal receiver at ±50 ppm
+     - 1.6 to 1.7 dB (``make test-top-sco-floor``, above).
 
 Features not yet built or not yet run
 -------------------------------------
@@ -76,27 +83,36 @@ Features not yet built or not yet run
 
    * - Item
      - Reason
-   * - ``make formal`` in CI
-     - Every proof and equivalence run passes when run on its own, but
-       together they take well over half an hour (the FFT scheduler's bounded
-       check at length 8 alone takes about 11 minutes), so ``make formal``
-       runs outside CI.
-   * - Cover points
-     - The 17 cover points of dv/coverage were written from the design
-       review's cases; there is no separate test plan document yet.
-   * - ``make pnr`` and the gate-level check from unknown state
-     - Not run to completion. A layout of iw_eq alone reached detailed
-       routing; no layout timing report and no netlist simulation exist.
-   * - Isolation proofs
-     - The whole iw_ddc, the measurement, job and engine parts of iw_chest,
-       and unbounded forms of the correlator and FFT scheduler proofs did not
-       finish in five minutes. The bounded depths that did finish are in the
-       formal chapter.
-
-   * - Mutant M31 (iw_ddc first halfband saturation) is waived
-     - It survives ``make test-ddc-model-match``, because no DDC stimulus
-       drives the first halfband into negative saturation. A directed test
-       is still owed; this is the one waiver of the table.
+   * - ``make pnr`` for every unit
+     - Not complete. A layout of iw_csr from the configuration and
+       constraints of the previous landing was still in detailed routing
+       when this landing was made, and no other unit has been laid out.
+   * - Gate-level one-carrier test of the full netlist
+     - ``make gate-top-one-carrier`` exists but has not run. Measured on
+       iw_eq and scaled to the full design, the Verilator build needs about
+       36 GB and 12 hours and the Icarus run about 46 hours, beyond the
+       build machine. The reset check from unknown state passes on the
+       iw_csr and iw_eq netlists (``make gate-x-csr``, ``make gate-x-eq``)
+       and exists for no other unit.
+   * - Isolation proofs not finished
+     - The whole iw_ddc did not finish in its limit (BMC stalled at clock
+       39 with 1,500 s allowed), iw_chest_jobs reached clock 4 of 24 in
+       420 s, and the iw_chest_meas harness fails at clock 11 because it
+       lets a done event of another carrier arrive while the victim's symbol
+       is current, which the write side never does. iw_chest_engine has no
+       isolation harness. These jobs are outside ``make formal``.
+   * - Bounded proofs
+     - The correlator (depth 22), the scheduler (depth 32 at transform
+       length 2 and 28 at length 4), the chest write side (48) and the
+       shared halfband (96) are proved to a bound only. Unbounded attempts
+       did not finish.
+   * - Equivalence runs M11 and M16 outside CI
+     - ``make equiv-chest-m11`` and ``make equiv-sync-m16`` need several
+       cores for more than the formal time limit, so they run on their own.
+       Each passed on its unit's final RTL before the units were merged and
+       was not run again after the merge.
+   * - Layout report on a finished layout
+     - ``make pnr-report`` has been tested on hand-made inputs only.
 
 Weaknesses found and left
 -------------------------
@@ -107,44 +123,61 @@ Weaknesses found and left
 
    * - Item
      - Reason
-   * - Mirror image in the DDC
-     - The complex halfbands leave 7.275 to 9.6 MHz unprotected. When the
-       residual frequency of a plan is below 9.6 MHz or above 28.8 MHz, part
-       of the carrier's own mirror lands there, and the model shows about
-       -44 dB of error on the outer 16 subcarriers at 8.5 MHz. The planner
-       does not yet avoid such plans.
-   * - First data symbol after a detection
-     - Its window is placed before R corrects the timing, so on a noiseless
-       carrier it reaches -36.8 dB EVM while later symbols reach -43 dB. The
-       frame's average still meets the target.
    * - Detection margin
      - The campaign gives exactly 99.00 % (396 of 400) at 3 dB SNR. The four
-       misses are two-ray trials whose R window lands 67 to 84 samples late,
-       beyond the test's 64-sample tolerance.
-   * - Gap flag after an FFT drop
-     - The flag goes on the next symbol of the carrier admitted at the
-       output, which can be a symbol older than the dropped one. An FFT drop
-       cannot occur at the specified load.
-   * - Events in a restart clock
-     - data_start, out_admit, out_drop and fft_drop_data of a carrier that
-       arrive in the clock of its restart are not counted in its in-flight
-       count.
-   * - Configuration-error interrupt
-     - It is raised when the plan error rises, so applying the same invalid
-       center frequency twice raises it once.
+       misses are two-ray trials whose R window lands 67 to 84 samples late.
+   * - First data symbol after a late detection
+     - The first data symbol keeps 8 samples of lead beyond the detection's
+       bias. A detection more than 24 samples late lets its window overlap
+       the next symbol until R's correction arrives, which today happens
+       only in the 3 dB two-ray misses above.
+   * - Cut plateau at low SNR
+     - At 3 dB SNR the metric can cross the threshold a few samples after
+       the hold-off ends, so a plateau cut by the hold-off can look whole and
+       the centre estimate is then about 32 samples late. No directed case
+       exists.
+   * - Transform drop
+     - A dropped data symbol writes no pilots, so its neighbours are
+       equalized with entries from eight symbols earlier without a flag, and
+       a dropped R raises no gap flag. A transform drop cannot occur at the
+       specified load. A drop behind eight or more older symbols in flight
+       keeps its gap flag at the eighth place.
+   * - Configuration error on a disable
+     - An apply that disables a carrier whose shadow centre has no plan
+       raises the configuration-error interrupt.
+   * - Reference sum in the CORDIC at a restart
+     - The restart rule covers a reference sum that waits for the CORDIC
+       but not one that is already being vectored when its carrier
+       restarts. What happens to such a sum has not been checked.
+   * - Restart in the clock after a job is taken
+     - Covered by reading the code only. ``make test-chest-refsum`` restarts
+       a carrier while its reference job runs.
+   * - Interpolation sets 0 and 3
+     - Noiseless, set 0 reaches -37.6 dB and set 3 -35.1 dB on a flat
+       channel, so the noiseless target is met with sets 1 and 2. Random
+       cases hold sets 0 and 3 to the double-precision model only.
+   * - Carrier spacing
+     - The specification states no minimum spacing. Two noiseless carriers
+       16 MHz apart reach -36.65 dB, and 27 MHz apart -40.57 dB or better.
+       The random cases keep carriers 20 MHz apart.
+   * - Retuned carriers
+     - A retuned segment with noise, clock offset, a two-ray channel or
+       interpolation sets 0 and 3 has no EVM target, because the
+       double-precision receiver gives no reference for it.
+   * - Slip count check
+     - The checker allows up to 11 slips per acquisition. On the two-ray
+       channel R measures the channel's delay and 5 to 14 slips follow.
+   * - Double-precision receiver at N_D = 252
+     - It delivers no symbol for seed 30 of ``make test-top-random-more``
+       (outside CI), so that seed's margin check fails.
    * - Reliability
      - It is built from the logarithms of |H|^2 and the noise variance
        separately, so it is monotonic in each and within 1.67 steps of the
        ideal function of their ratio, not strictly a function of the ratio.
-   * - Sampling clock offset at the limit
-     - At 50 ppm the intercarrier interference is about -34 dB, so the
-       noiseless EVM target applies without a sampling offset.
-   * - Frequency interpolation set 0
-     - The linear set reaches only -37.6 dB even in double precision, so the
-       noiseless EVM target needs set 1 or higher.
-   * - iw_chest R capture
-     - One capture buffer serves all carriers, so a search result must arrive
-       before another carrier's R streams. This is asserted, not handled.
-   * - 64-frame run
-     - ``make test-top-64-frames`` runs outside CI because of its length; CI
-       runs the same case with 8 frames.
+   * - iw_ddc timing margin
+     - The worst internal path has +0.54 ns. An equivalent form of the HB2
+       delay lines missed by 1.5 ns, so the margin depends on how synthesis
+       structures the single-stage constant products.
+   * - First halfband saturation
+     - It cannot be reached from iw_ddc's inputs, so
+       ``make test-ddc-hb1-saturation`` drives iw_ddc_hb1 alone.
