@@ -55,7 +55,8 @@ Missed targets
      - Not shown for the full design. ``make synth`` of the whole design has
        not been run on this RTL, because synthesis of iw_fe alone takes more
        than an hour on the build machine. Unit by unit at the slow corner
-       before placement (``make synth-unit``), iw_chest has +0.27 ns,
+       before placement (netlists of ``make synth-unit``, every register
+       path timed with OpenSTA), iw_chest has +0.27 ns,
        iw_sync +0.81 ns and iw_ddc +0.54 ns on their internal paths with no
        failing endpoint, iw_eq +1.37 ns and iw_csr +1.75 ns. iw_fft had
        +1.25 ns before this landing and is unchanged. iw_fe has no figure
