@@ -127,6 +127,15 @@ def write_axis(path, expected, drop=None, gap_on_next=True):
     with open(os.path.join(path, "counters.txt"), "w", encoding="ascii") as handle:
         handle.write(f"c0_CNT_OUT_DROP {0 if drop is None else 1}\n")
 
+    # counters at the end of the transmission as a correct design leaves them
+    snapshot = dict.fromkeys(check.SNAPSHOT_FIELDS, 0)
+    snapshot["frames"] = int(expected["c0_frames_low"])
+    snapshot["slip"] = int(expected["c0_slips_low"])
+    snapshot["out_drop"] = 0 if drop is None else 1
+    with open(os.path.join(path, "snapshot_counters.txt"), "w", encoding="ascii") as handle:
+        values = " ".join(str(snapshot[key]) for key in check.SNAPSHOT_FIELDS)
+        handle.write(f"0 {int(expected['c0_snapshot_clock'])} {values}\n")
+
 
 def quiet(function, argv):
     # nested results of the deliberate failures would read as test results
