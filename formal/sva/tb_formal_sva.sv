@@ -27,8 +27,6 @@ module tb_formal_sva;
   endfunction
 
   // ddc second halfband
-  logic                  [NumCarriers-1:0] hb2_restart;
-  logic                                    hb2_victim_restart;
   logic                  [NumCarriers-1:0] hb2_valid;
   iw_ddc_pkg::hb1_cplx_t [NumCarriers-1:0] hb2_data;
   iw_ddc_pkg::hb1_cplx_t                   hb2_victim_data;
@@ -36,13 +34,11 @@ module tb_formal_sva;
   iw_ddc_hb2_miter #(
       .Victim(1)
   ) u_hb2 (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .restart_i       (hb2_restart),
-      .victim_restart_i(hb2_victim_restart),
-      .valid_i         (hb2_valid),
-      .data_i          (hb2_data),
-      .victim_data_i   (hb2_victim_data)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (hb2_valid),
+      .data_i       (hb2_data),
+      .victim_data_i(hb2_victim_data)
   );
 
   // whole ddc
@@ -277,11 +273,9 @@ module tb_formal_sva;
 
     pool = fresh();
     for (int c = 0; c < NumCarriers; c++) begin
-      hb2_restart[c] = rare(10);
       hb2_valid[c] = !rare(1);
-      hb2_data[c] = iw_ddc_pkg::hb1_cplx_t'(pool[c*64+:64]);
+      hb2_data[c]  = iw_ddc_pkg::hb1_cplx_t'(pool[c*64+:64]);
     end
-    hb2_victim_restart = rare(10);
     hb2_victim_data = iw_ddc_pkg::hb1_cplx_t'(pool[256+:64]);
 
     pool = fresh();
