@@ -29,6 +29,16 @@ Failing tests
        (expected 3, observed 2). The same case with an out_admit event in
        the restart clock passes.
 
+   * - ``make test-top-random`` fails
+     - Seeds 69 and 6 of the five in CI end 0.4 to 5.6 dB above the
+       double-precision receiver's EVM against a margin of 0.3 dB (seed 69,
+       carrier 1: -34.46 dB against -40.06 dB, carrier 0: -28.20 dB against
+       -28.92 dB; seed 6, carriers 1 and 3). The double-precision receiver
+       was brought to the specification's interpolation sets and tracked
+       offset in this landing, after the seeds were drawn, and the cause of
+       the gap has not been found. Tags, order, lost symbols and counters
+       pass for every seed.
+
 Missed targets
 --------------
 

@@ -161,6 +161,7 @@ module tb_sync;
   real cap_re[NumCarriers][FftN], cap_im[NumCarriers][FftN];
   real in_re[NumCarriers][FftN], in_im[NumCarriers][FftN];
   int cap_count[NumCarriers];
+  bit open_symbol[NumCarriers];
   int cur_trial;
   longint clock_count = 0;
   int trial_clock;
@@ -201,6 +202,7 @@ module tb_sync;
     for (int c = 0; c < NumCarriers; c++) begin
       in_count[c] = 0;
       cap_count[c] = 0;
+      open_symbol[c] = 0;
       r_start[c] = -100000;
       detect_seen[c] = 0;
       result_seen[c] = 0;
@@ -377,9 +379,10 @@ module tb_sync;
     pending.push_back(s);
   endfunction
 
-  // framed output monitor
+  // framed output monitor; a late detection can leave the tail of a symbol streaming into the
+  // next trial, and that tail belongs to no symbol of the new trial
   always @(posedge clk_i) begin
-    if (rst_ni && sym_o.valid) begin
+    if (rst_ni && sym_o.valid && (sym_o.tag.first || open_symbol[sym_o.tag.carrier])) begin
       automatic int c = sym_o.tag.carrier;
       automatic int arrival = trial_clock - LatencyClocks;
       int j;
@@ -395,8 +398,9 @@ module tb_sync;
             !(sym_o.tag.kind == SymD && sym_o.tag.frame == 0 && sym_o.tag.data_index == 0 &&
               win == last_win[c] + 16 * 256))
           win_jumps[c]++;
-        last_win[c]  = win;
+        last_win[c] = win;
         cap_count[c] = 0;
+        open_symbol[c] = 1;
         if (sym_o.tag.kind == SymR && sym_o.tag.frame == 0) r_start[c] = j;
       end
       if (cap_count[c] < FftN) begin
@@ -408,6 +412,7 @@ module tb_sync;
       end
       cap_count[c]++;
       if (sym_o.tag.last) begin
+        open_symbol[c] = 0;
         if (cap_count[c] != FftN || !sym_o.tag.last) begin
           $display("RESULT sync_symbol_length FAIL carrier %0d count %0d", c, cap_count[c]);
           errors++;
