@@ -95,9 +95,14 @@ Features not yet built or not yet run
    * - Item
      - Reason
    * - ``make pnr`` for every unit
-     - Not complete. A layout of iw_csr from the configuration and
-       constraints of the previous landing was still in detailed routing
-       when this landing was made, and no other unit has been laid out.
+     - Only iw_csr has been laid out, from the configuration and
+       constraints of the previous landing (minimum input delay 0.50 ns). It
+       routes every net with no DRC violation and no negative setup or hold
+       slack at either corner, but ``make pnr-report PNR_UNIT=csr`` fails
+       because the flow's own worst hold slack (+0.120 ns) disagrees with
+       the corner figures of the report (+0.333 ns fast, +0.390 ns slow),
+       and the difference has not been explained. No other unit has been
+       laid out.
    * - Gate-level one-carrier test of the full netlist
      - ``make gate-top-one-carrier`` exists but has not run. Measured on
        iw_eq and scaled to the full design, the Verilator build needs about
@@ -122,8 +127,6 @@ Features not yet built or not yet run
        cores for more than the formal time limit, so they run on their own.
        Each passed on its unit's final RTL before the units were merged and
        was not run again after the merge.
-   * - Layout report on a finished layout
-     - ``make pnr-report`` has been tested on hand-made inputs only.
 
 Weaknesses found and left
 -------------------------
