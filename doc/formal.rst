@@ -174,6 +174,17 @@ Look-ahead allpass
        (iw_fe_ap_serial) is zero from clock 30 on and that of the look-ahead
        section from clock 18 on
      - 8 bits, a = 7/8, smtbmc bitwuzla, bmc 32
+   * - formal-fe-decay-single
+     - from any state, with zero input every register of the stage-2
+       single-multiplier section is zero after 32 clocks as a halfband
+       section and after 30 clocks as a bandpass section
+     - 8 bits, halfband a = 7/8, bandpass a = 5/8, bmc 34
+   * - formal-fe-single
+     - the stage-2 single-multiplier section equals the serial section of
+       the same coefficient clock by clock, as a bandpass section stepping
+       every other clock and as a halfband section stepping every clock
+     - 8 bits, bmc 9 from reset (bounded, deeper runs did not finish in ten
+       minutes)
 
 formal-fe-unfold reads previous_q, feed_q and output_q of the look-ahead
 section by name, because the common starting state is stated on them.

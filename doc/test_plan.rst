@@ -27,7 +27,8 @@ Features and tests
    * - Stage-1 and stage-2 filters, look-ahead allpass
      - ``make test-fe-sections``, ``make test-fe-model``,
        ``make test-fe-model-match``, ``make formal-fe-unfold``,
-       ``make formal-fe-exact``, ``make formal-fe-decay``
+       ``make formal-fe-exact``, ``make formal-fe-decay``,
+       ``make formal-fe-decay-single``, ``make formal-fe-single``
      - bit-exact against the model of the quantized recursion, the
        look-ahead form against the serial form, decay of zero input
    * - Alias attenuation
