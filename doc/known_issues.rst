@@ -69,15 +69,18 @@ Missed targets
        path timed with OpenSTA), iw_chest has +0.27 ns,
        iw_sync +0.81 ns and iw_ddc +0.54 ns on their internal paths with no
        failing endpoint, iw_eq +1.37 ns and iw_csr +1.75 ns. iw_fft had
-       +1.25 ns before this landing and is unchanged. iw_fe has no figure
-       after its change: its previous figure was -11.68 ns over 4,437
-       endpoints, and its stage-2 sections alone now meet one clock with
-       +4.64 ns in a synthesis of one carrier's stage 2 outside the make
-       targets. The explicit carry-save form of the section loops was built
-       and left out, because it made the look-ahead proofs time out.
+       +1.25 ns before this landing and is unchanged. iw_fe misses by
+       3.08 ns over 478 of 7,901 endpoints (``make synth-unit SYN_UNIT=fe``,
+       was -11.68 ns over 4,437). Its planners and stage-2 sections meet
+       (+2.31 ns worst), and every failing endpoint is in stage 1, on the
+       feed-forward term of a look-ahead section, which takes the previous
+       section's output through its constant multiplies in one clock. This
+       is the first attempt at iw_fe's clock. The explicit carry-save form
+       of the section loops was built and left out, because it made the
+       look-ahead proofs time out.
    * - Size
-     - About 1.1 million cells by unit figures: iw_fe about 279,000
-       (estimated from its stage 2, down from 413,000), iw_ddc 210,487,
+     - About 1.1 million cells by unit figures: iw_fe 292,334 (down from
+       413,000, stage 1 146,632 and each stage 2 about 35,000), iw_ddc 210,487,
        iw_sync 210,201, iw_chest 218,008 (down from 268,000), iw_fft
        136,000, iw_eq 43,301 and iw_csr 11,917 (``make synth-unit``). In
        iw_chest 113,738 of the cells are single buffers that the flow's
