@@ -96,7 +96,7 @@ module iw_sync_corr_miter
                 && (u_a.energy_q[c] == u_b.energy_q[c]))
       `IW_PROVE(run_same_p,
                 (u_a.run_open_q[c] == u_b.run_open_q[c]) && (u_a.run_len_q[c] == u_b.run_len_q[c])
-                && (u_a.run_last_q[c] == u_b.run_last_q[c]) && (u_a.run_gap_q[c] == u_b.run_gap_q[c])
+                && (u_a.run_last_q[c] == u_b.run_last_q[c]) && (u_a.quiet_q[c] == u_b.quiet_q[c])
                 && (u_a.run_re_q[c] == u_b.run_re_q[c]) && (u_a.run_im_q[c] == u_b.run_im_q[c]))
       `IW_PROVE(ram_read_same_p, u_a.ram_rdata[c] == u_b.ram_rdata[c])
       for (genvar w = 0; w < FftN; w++) begin : g_word

@@ -211,8 +211,9 @@ module iw_csr_carrier
   end
 
   // The planner clears its output in the clock after a restart and shows the new plan three clocks
-  // later, so the first plan seen after a restart is the new one.
-  assign plan_error_new = plan_wait_q && !restart_q && plan_i.error;
+  // later, so the first plan seen after a restart is the new one. A disabled carrier's center is
+  // not used, so its plan raises no error.
+  assign plan_error_new = plan_wait_q && !restart_q && plan_i.error && cfg_q.enable;
 
   assign cfg_o = cfg_q;
   assign restart_o = restart_q;

@@ -128,11 +128,13 @@ module iw_sync
   iw_sync_derot #(
       .PadStages(3)
   ) u_derot (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .row_i  (derot_row),
-      .epoch_i(epoch_i),
-      .sym_o  (sym_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .row_i       (derot_row),
+      .restart_i   (restart_i),
+      .epoch_i     (epoch_i),
+      .sym_o       (sym_o),
+      .data_start_o(data_start_o)
   );
 
   // integer offset search
@@ -160,13 +162,6 @@ module iw_sync
       .win_frac_o   (win_frac),
       .rate_o       (rate)
   );
-
-  always_comb begin
-    for (int c = 0; c < NumCarriers; c++) begin
-      data_start_o[c] = sym_o.valid && sym_o.tag.first && (sym_o.tag.kind == SymD) &&
-          (sym_o.tag.carrier == carrier_t'(c));
-    end
-  end
 
   `IW_ASSERT(sym_in_slot_a,
              !sym_o.valid || !sample_i.valid || (sym_o.tag.carrier == sample_i.carrier))

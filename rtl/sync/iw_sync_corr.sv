@@ -365,20 +365,23 @@ module iw_sync_corr
   logic run_open_q[NumCarriers];
   logic run_cut_q [NumCarriers];
   logic [RunW-1:0] run_len_q[NumCarriers], run_last_q[NumCarriers];
-  logic [6:0] run_gap_q[NumCarriers];
+  logic [6:0] quiet_q[NumCarriers];
   run_acc_t run_re_q[NumCarriers], run_im_q[NumCarriers];
   logic s11_live;
+  logic s11_armed;
   carrier_t rc;
   logic [RunW-1:0] next_len;
-  logic [6:0] next_gap;
+  logic [6:0] next_quiet;
   logic close_run, abandon_run;
 
   assign s11_live = s11_q.valid && (s11_q.epoch == epoch_i[s11_q.carrier]) &&
       !restart_q[s11_q.carrier];
   assign rc = s11_q.carrier;
   assign next_len = run_len_q[rc] + 1'b1;
-  assign next_gap = run_gap_q[rc] + 1'b1;
-  assign close_run = run_open_q[rc] && !s11_eligible && (next_gap == 7'(RunGap));
+  assign s11_armed = s11_q.count >= CountW'(FftN - 1);
+  assign next_quiet = (run_open_q[rc] || (quiet_q[rc] != 7'(RunGap))) ? quiet_q[rc] + 1'b1 :
+      quiet_q[rc];
+  assign close_run = run_open_q[rc] && !s11_eligible && (next_quiet == 7'(RunGap));
   assign abandon_run = run_open_q[rc] && !close_run && (next_len == RunW'(RunMax));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -388,7 +391,7 @@ module iw_sync_corr
         run_cut_q[c]  <= 1'b0;
         run_len_q[c]  <= '0;
         run_last_q[c] <= '0;
-        run_gap_q[c]  <= '0;
+        quiet_q[c]    <= '0;
         run_re_q[c]   <= '0;
         run_im_q[c]   <= '0;
       end
@@ -397,6 +400,7 @@ module iw_sync_corr
       for (int c = 0; c < NumCarriers; c++) begin
         if (restart_q[c]) begin
           run_open_q[c] <= 1'b0;
+          quiet_q[c]    <= '0;
         end
       end
       row_o.valid <= s11_live;
@@ -408,15 +412,20 @@ module iw_sync_corr
       row_o.acc_re <= run_re_q[rc];
       row_o.acc_im <= run_im_q[rc];
       row_o.data <= s11_q.old;
+      // quiet samples since the last eligible one, counted from the end of the hold-off
+      if (s11_live && s11_armed) begin
+        quiet_q[rc] <= s11_eligible ? '0 : next_quiet;
+      end
+
       if (s11_live) begin
         if (!run_open_q[rc]) begin
           if (s11_eligible) begin
-            // a run already eligible when the hold-off ends has lost its start, so its center is wrong
+            // A run that opens before 64 quiet samples have passed may have lost its start to the
+            // hold-off, even when the metric crossed a few samples after it, so it gives no center.
             run_open_q[rc] <= 1'b1;
-            run_cut_q[rc]  <= s11_q.count == CountW'(FftN - 1);
+            run_cut_q[rc]  <= quiet_q[rc] != 7'(RunGap);
             run_len_q[rc]  <= '0;
             run_last_q[rc] <= '0;
-            run_gap_q[rc]  <= '0;
             run_re_q[rc]   <= RunAccW'(s11_p_re_q);
             run_im_q[rc]   <= RunAccW'(s11_p_im_q);
           end
@@ -426,11 +435,8 @@ module iw_sync_corr
           run_len_q[rc] <= next_len;
           if (s11_eligible) begin
             run_last_q[rc] <= next_len;
-            run_gap_q[rc]  <= '0;
             run_re_q[rc]   <= run_re_q[rc] + RunAccW'(s11_p_re_q);
             run_im_q[rc]   <= run_im_q[rc] + RunAccW'(s11_p_im_q);
-          end else begin
-            run_gap_q[rc] <= next_gap;
           end
         end
       end

@@ -9,8 +9,10 @@ module iw_sync_derot
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  derot_row_t                    row_i,
+    input  logic        [NumCarriers-1:0] restart_i,
     input  epoch_t      [NumCarriers-1:0] epoch_i,
-    output sym_sample_t                   sym_o
+    output sym_sample_t                   sym_o,
+    output logic        [NumCarriers-1:0] data_start_o
 );
 
   `include "iw_assert.svh"
@@ -146,6 +148,26 @@ module iw_sync_derot
         (out_q[PadStages].tag.epoch == epoch_i[out_q[PadStages].tag.carrier]);
   end
 
+  // The first sample of a data symbol still raises data_start in its carrier's restart clock,
+  // although the epoch compare drops it, because the events of that clock are counted for the
+  // symbols before the restart.
+  logic out_head;
+  carrier_t out_carrier;
+  epoch_t out_epoch;
+
+  assign out_head = out_q[PadStages].valid && out_q[PadStages].tag.first &&
+      (out_q[PadStages].tag.kind == SymD);
+  assign out_carrier = out_q[PadStages].tag.carrier;
+  assign out_epoch = out_q[PadStages].tag.epoch;
+
+  always_comb begin
+    for (int c = 0; c < NumCarriers; c++) begin
+      data_start_o[c] = out_head && (out_carrier == carrier_t'(c)) &&
+          ((out_epoch == epoch_i[c]) || (restart_i[c] && (out_epoch == epoch_t'(epoch_i[c] - 1'b1))));
+    end
+  end
+
   `IW_ASSERT_KNOWN(out_valid_known_a, sym_o.valid)
+  `IW_ASSERT(start_on_head_a, !sym_o.valid || !out_head || data_start_o[out_carrier])
 
 endmodule
