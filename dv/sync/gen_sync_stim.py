@@ -61,9 +61,10 @@ def data_symbol(rng):
     return modulate(x)
 
 
-def carrier_signal(seed, samples, cfo, snr_db, frames, n_data, two_ray):
+def carrier_signal(seed, samples, cfo, snr_db, frames, n_data, two_ray, pre=None):
     rng = np.random.default_rng(seed)
-    pre = int(rng.integers(1100, 2253))
+    if pre is None:
+        pre = int(rng.integers(1100, 2253))
     parts = [data_symbol(rng) for _ in range(3)]
     head = np.concatenate(parts)[-pre:]
     body = [head]
@@ -85,6 +86,77 @@ def carrier_signal(seed, samples, cfo, snr_db, frames, n_data, two_ray):
     return x * AMPLITUDE, pre
 
 
+def detector_runs(x, threshold, holdoff=True):
+    """Plateau runs of the synchronization chapter in double precision.
+
+    Samples before x[0] count as zero. Returns (first, last) of every run that
+    closes with last - first >= 63, without the rule on quiet samples.
+    """
+    r = x / 16.0
+    count = len(r)
+    prod = np.zeros(count, complex)
+    prod[512:] = r[512:] * np.conj(r[:-512])
+    power = np.abs(r) ** 2
+
+    def window(values, length):
+        total = np.cumsum(values)
+        total[length:] = total[length:] - total[:-length]
+        return total
+
+    p = window(prod, 512)
+    e = window(power, 1024)
+    e_new = window(power, 512)
+    eligible = ((np.abs(p) >= threshold * e / 2) & (e >= 65536) & (8 * (e - e_new) >= 3 * e_new))
+    if holdoff:
+        eligible[:1023] = False
+    runs = []
+    first = last = None
+    for n in np.nonzero(eligible)[0]:
+        if first is not None and n - last >= 64:
+            if last - first >= 63:
+                runs.append((first, last))
+            first = None
+        if first is None:
+            first = n
+        last = n
+    if first is not None and last - first >= 63:
+        runs.append((first, last))
+    return runs
+
+
+def center(run):
+    return run[0] + ((run[1] - run[0]) >> 1)
+
+
+def cut_carriers(seed, count, samples, n_data):
+    """Carriers at 3 dB whose first S rises across the end of the hold-off.
+
+    For each chosen carrier the first run after the hold-off opens 1 to 63
+    samples after n = 1,023, so it looks whole, and its center lies at least
+    32 samples after the center of the plateau. Such a run gives no
+    detection, and the expected one is the run of the next S.
+    """
+    threshold = 0x6000 / 65536.0
+    frame = (n_data + 2) * SYM
+    chosen = []
+    candidate = seed * 1000
+    while len(chosen) < count:
+        candidate += 1
+        rng = np.random.default_rng(candidate)
+        cfo = float(rng.uniform(-4.0, 4.0))
+        pre = 152 + 8 * int(rng.integers(0, 3))
+        x, _ = carrier_signal(candidate, samples, cfo, 3.0, 1, n_data, False, pre)
+        runs = detector_runs(x, threshold)
+        if not runs or not 1023 < runs[0][0] < 1023 + 64:
+            continue
+        late = center(runs[0]) - (pre + 1087)
+        second = [run for run in runs if abs(center(run) - (pre + frame + 1087)) < 256]
+        if late < 32 or len(second) != 1:
+            continue
+        chosen.append((candidate, cfo, pre, x, center(second[0]) + 153, late, runs[0][0]))
+    return chosen
+
+
 def quantize(x):
     re = np.clip(np.round(x.real), -32768, 32767).astype(np.int64)
     im = np.clip(np.round(x.imag), -32768, 32767).astype(np.int64)
@@ -99,7 +171,7 @@ def split(cfo):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
-    parser.add_argument("--mode", choices=["directed", "campaign"], required=True)
+    parser.add_argument("--mode", choices=["directed", "campaign", "cut", "restart"], required=True)
     parser.add_argument("--trials", type=int, default=400)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
@@ -124,6 +196,15 @@ def main():
         for index, cfos in enumerate(rounds):
             plan.append([(args.seed * 1000 + index * 4 + c, cfo, snr, 2, 4, ray, limit, withhold)
                          for c, (cfo, snr, ray, limit, withhold) in enumerate(cfos)])
+    elif args.mode == "restart":
+        samples = 18 * SYM
+        cfos = [(0.0, False), (1.5, False), (-2.5, True), (3.0, False)]
+        plan.append([(args.seed * 1000 + 40 + c, cfo, 30.0, 1, 4, ray, 3, -1)
+                     for c, (cfo, ray) in enumerate(cfos)])
+    elif args.mode == "cut":
+        samples = 11 * SYM
+        chosen = cut_carriers(args.seed, 4, samples, 4)
+        plan.append([("cut",) + chosen[c] for c in range(4)])
     else:
         samples = 7600
         rng = np.random.default_rng(args.seed)
@@ -141,11 +222,21 @@ def main():
 
     clocks_per_trial = 4 * samples + 64
     with open(os.path.join(args.out, "samples.hex"), "w", encoding="utf-8") as hexfile, \
-            open(os.path.join(args.out, "trials.txt"), "w", encoding="utf-8") as table:
+            open(os.path.join(args.out, "trials.txt"), "w", encoding="utf-8") as table, \
+            open(os.path.join(args.out, "expect.txt"), "w", encoding="utf-8") as expect:
         for index, row in enumerate(plan):
             streams = []
-            for c, (seed, cfo, snr, frames, n_data, ray, limit, withhold) in enumerate(row):
-                x, pre = carrier_signal(seed, samples, cfo, snr, frames, n_data, ray)
+            for c, entry in enumerate(row):
+                if entry[0] == "cut":
+                    _, seed, cfo, pre, x, r_start, late, cut_first = entry
+                    snr, frames, n_data, ray, limit, withhold = 3.0, 1, 4, False, 3, -1
+                    expect.write(f"{index} {c} {r_start} {late} {cut_first}\n")
+                    print(f"cut plateau: trial {index} carrier {c} seed {seed} S at {pre}, "
+                          f"first eligible sample {cut_first}, center {late} samples late, "
+                          f"expected R window at {r_start}")
+                else:
+                    seed, cfo, snr, frames, n_data, ray, limit, withhold = entry
+                    x, pre = carrier_signal(seed, samples, cfo, snr, frames, n_data, ray)
                 streams.append(quantize(x))
                 frac, q = split(cfo)
                 table.write(f"{index} {c} {index * clocks_per_trial} {samples} {pre} "

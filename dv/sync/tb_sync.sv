@@ -7,6 +7,7 @@ module tb_sync;
   localparam int unsigned DetectLead = 40;
   localparam real TimingTol = 64.0;
   localparam real OffsetTol = 0.06;
+  localparam int CutTol = 4;
   localparam real Pi = 3.14159265358979;
 
   logic clk_i = 1'b0;
@@ -61,6 +62,28 @@ module tb_sync;
   int withhold[MaxTrials][NumCarriers];
   string mode;
   int errors = 0;
+
+  // cut plateau: R window of the expected detection and lateness of the cut run, from the stimulus
+  int expect_r_start[MaxTrials][NumCarriers];
+  int cut_late[MaxTrials][NumCarriers];
+
+  task automatic load_expect(string path);
+    int fd, index, carrier, start, late, first, got;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while (!$feof(
+        fd
+    )) begin
+      got = $fscanf(fd, "%d %d %d %d %d\n", index, carrier, start, late, first);
+      if (got != 5) begin
+        if (got > 0) $fatal(1, "unparsed line in %s", path);
+        break;
+      end
+      expect_r_start[index][carrier] = start;
+      cut_late[index][carrier] = late;
+    end
+    $fclose(fd);
+  endtask
 
   task automatic load_trials(string path);
     int fd, index, carrier, clock, count, start, q, nd, got, limit, held;
@@ -191,6 +214,17 @@ module tb_sync;
   int lock_losses[NumCarriers];
   int reqs_with_loss[NumCarriers];
 
+  // restart in the clock of a data symbol's first sample on sym_o
+  localparam int unsigned PeriodClocks = ClocksPerSymbol;
+  int restart_at[NumCarriers];
+  int restart_target[NumCarriers];
+  int restart_clock[NumCarriers];
+  int restart_starts[NumCarriers];
+  int restart_slips[NumCarriers];
+  int restart_sym_valid[NumCarriers];
+  int restart_late_starts[NumCarriers];
+  int restart_detects[NumCarriers];
+
   // input sample ring to check the framed data
   logic [31:0] ring[NumCarriers][8192];
 
@@ -226,10 +260,72 @@ module tb_sync;
       results_seen[c] = 0;
       lock_losses[c] = 0;
       reqs_with_loss[c] = 0;
+      restart_at[c] = -1;
+      restart_target[c] = 1 + c % 3;
+      restart_clock[c] = -1;
+      restart_starts[c] = -1;
+      restart_slips[c] = 0;
+      restart_sym_valid[c] = 0;
+      restart_late_starts[c] = 0;
+      restart_detects[c] = 0;
     end
   endfunction
 
+  // cut plateau: no detection from the run that the hold-off cut, the next S detected in place
+  function automatic string cut_cause(int t, int c);
+    int r_err = r_start[c] - expect_r_start[t][c];
+    real frac = $itor(status_o[c].frac_offset) / 32768.0;
+    real offset_err = result_shift[c] + frac - cfo[t][c];
+    string cause = "";
+    if (detect_seen[c] == 0) cause = "no detection";
+    else if (r_start[c] < 0) cause = "no R window";
+    else if (r_err > CutTol || r_err < -CutTol)
+      cause = $sformatf("R window at %0d, expected %0d", r_start[c], expect_r_start[t][c]);
+    else if (result_seen[c] == 0) cause = "no integer offset result";
+    else if (!result_pass[c]) cause = "integer offset check failed";
+    else if (offset_err > OffsetTol || offset_err < -OffsetTol)
+      cause = $sformatf("offset %0.3f for %0.3f", result_shift[c] + frac, cfo[t][c]);
+    $display(
+        "MEASURED sync_cut_plateau trial=%0d carrier=%0d cut_center_late=%0d r_start=%0d expected=%0d",
+        t, c, cut_late[t][c], r_start[c], expect_r_start[t][c]);
+    return cause;
+  endfunction
+
+  // restart clock: the head still raises data_start, its sample is dropped, nothing old follows
+  function automatic string restart_cause(int c);
+    string cause = "";
+    if (restart_clock[c] < 0) cause = $sformatf("D%0d never started", restart_target[c] - 1);
+    else if (restart_slips[c] != 0) cause = "slip before the restart, head clock not predicted";
+    else if (restart_starts[c] != restart_target[c] + 1)
+      cause = $sformatf(
+          "%0d data starts up to the restart clock, %0d expected",
+          restart_starts[c],
+          restart_target[c] + 1
+      );
+    else if (restart_sym_valid[c] != 0) cause = "old sample on sym_o in the restart clock";
+    else if (restart_late_starts[c] != 0)
+      cause = $sformatf("%0d data starts after the restart", restart_late_starts[c]);
+    else if (restart_detects[c] == 0) cause = "no detection after the restart";
+    $display(
+        "MEASURED sync_restart_clock carrier=%0d head=D%0d clock=%0d data_starts=%0d sym_valid=%0d later_starts=%0d detections_after=%0d",
+        c, restart_target[c], restart_clock[c], restart_starts[c], restart_sym_valid[c],
+        restart_late_starts[c], restart_detects[c]);
+    return cause;
+  endfunction
+
   function automatic void finish_trial(int t);
+    if (mode == "cut" || mode == "restart") begin
+      for (int c = 0; c < NumCarriers; c++) begin
+        string cause = (mode == "cut") ? cut_cause(t, c) : restart_cause(c);
+        if (cause == "") hits++;
+        else begin
+          misses++;
+          $display("MEASURED sync_miss seed=%0d trial=%0d carrier=%0d cfo=%0.3f cause=%s",
+                   seed[t][c], t, c, cfo[t][c], cause);
+        end
+      end
+      return;
+    end
     for (int c = 0; c < NumCarriers; c++) begin
       real   useful = s_start[t][c] + SymLen + CpLen;
       real   timing = r_start[c] - (useful - DetectLead);
@@ -434,6 +530,21 @@ module tb_sync;
           else s_checks[c]++;
         end
         if (data_start_o[c]) data_starts[c]++;
+        if (mode == "restart") begin
+          // the next head follows D(target - 1) by exactly one period when no slip comes between
+          if (data_start_o[c] && restart_at[c] < 0 && data_starts[c] == restart_target[c])
+            restart_at[c] = trial_clock + PeriodClocks;
+          if (slip_o[c] && restart_at[c] >= 0 && restart_clock[c] < 0) restart_slips[c]++;
+          if (restart_i[c] && restart_at[c] >= 0) begin
+            restart_clock[c] = trial_clock;
+            restart_starts[c] = data_starts[c];
+            if (sym_o.valid && sym_o.tag.carrier == carrier_t'(c)) restart_sym_valid[c]++;
+          end else if (restart_clock[c] >= 0) begin
+            if (data_start_o[c] && trial_clock <= restart_clock[c] + 3 * PeriodClocks)
+              restart_late_starts[c]++;
+            if (frame_detected_o[c]) restart_detects[c]++;
+          end
+        end
         if (rsearch_fail_o[c]) fail_pulses[c]++;
         if (restart_req_o[c]) restart_reqs[c]++;
         if (restart_req_o[c] && rsearch_fail_o[c]) reqs_with_fail[c]++;
@@ -508,6 +619,7 @@ module tb_sync;
     if (!$value$plusargs("stim=%s", dir)) $fatal(1, "no +stim");
     if (!$value$plusargs("mode=%s", mode)) mode = "directed";
     load_trials({dir, "/trials.txt"});
+    if (mode == "cut") load_expect({dir, "/expect.txt"});
     hex_fd = $fopen({dir, "/samples.hex"}, "r");
     if (hex_fd == 0) $fatal(1, "cannot open samples");
     sample_i = '0;
@@ -547,6 +659,12 @@ module tb_sync;
           restart_i = '1;
           for (int c = 0; c < NumCarriers; c++) epoch_i[c] = epoch_i[c] + 1'b1;
         end
+        for (int c = 0; c < NumCarriers; c++) begin
+          if (mode == "restart" && restart_at[c] == k) begin
+            restart_i[c] = 1'b1;
+            epoch_i[c]   = epoch_i[c] + 1'b1;
+          end
+        end
         sample_i.valid   = k >= Idle;
         sample_i.carrier = carrier_t'(clock_count % 4);
         clock_count++;
@@ -569,9 +687,9 @@ module tb_sync;
       if (hits + misses != 400 || 100 * hits < 99 * (hits + misses)) errors++;
       $display("RESULT sync_detect %s", errors == 0 ? "PASS" : "FAIL");
     end else begin
-      if (misses != 0) errors++;
-      $display("RESULT sync_unit %s (%0d of %0d carriers)", errors == 0 ? "PASS" : "FAIL", hits,
-               hits + misses);
+      if (misses != 0 || hits == 0) errors++;
+      $display("RESULT sync_%s %s (%0d of %0d carriers)", mode == "directed" ? "unit" : mode,
+               errors == 0 ? "PASS" : "FAIL", hits, hits + misses);
     end
     $finish;
   end

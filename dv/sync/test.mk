@@ -4,9 +4,11 @@ SYNC_SRC := $(IW_ROOT)/rtl/iw_pkg.sv $(IW_ROOT)/rtl/iw_ram_1p.sv \
 	$(wildcard $(IW_ROOT)/rtl/sync/*.sv) $(IW_ROOT)/dv/sync/tb_sync.sv
 SYNC_RUN := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-UNIT_TESTS += test-sync-unit test-sync-detect test-sync-rsearch-margin
+UNIT_TESTS += test-sync-unit test-sync-detect test-sync-rsearch-margin test-sync-cut-plateau \
+  test-sync-restart-clock
 
-.PHONY: test-sync-unit test-sync-detect test-sync-rsearch-margin
+.PHONY: test-sync-unit test-sync-detect test-sync-rsearch-margin test-sync-cut-plateau \
+  test-sync-restart-clock
 
 $(SYNC_TB): $(SYNC_SRC) $(IW_ROOT)/rtl/sync/iw_sync.f
 	mkdir -p $(SYNC_BUILD)
@@ -26,6 +28,20 @@ test-sync-detect: $(SYNC_TB)
 	$(SYNC_TB) +stim=$(SYNC_BUILD)/campaign +mode=campaign $(SYNC_RUN) | tee $(SYNC_BUILD)/detect.log
 	grep -q "^RESULT sync_detect PASS" $(SYNC_BUILD)/detect.log
 	! grep -q "%Error" $(SYNC_BUILD)/detect.log
+
+# first S rising across the end of the hold-off at 3 dB, expected detection on the next S
+test-sync-cut-plateau: $(SYNC_TB)
+	$(PY) $(IW_ROOT)/dv/sync/gen_sync_stim.py --out $(SYNC_BUILD)/cut --mode cut --seed $(SEED)
+	$(SYNC_TB) +stim=$(SYNC_BUILD)/cut +mode=cut $(SYNC_RUN) | tee $(SYNC_BUILD)/cut.log
+	grep -q "^RESULT sync_cut PASS" $(SYNC_BUILD)/cut.log
+	! grep -q "FAIL\|%Error" $(SYNC_BUILD)/cut.log
+
+# restart of each carrier in the clock of a data symbol's first sample on sym_o
+test-sync-restart-clock: $(SYNC_TB)
+	$(PY) $(IW_ROOT)/dv/sync/gen_sync_stim.py --out $(SYNC_BUILD)/restart --mode restart --seed $(SEED)
+	$(SYNC_TB) +stim=$(SYNC_BUILD)/restart +mode=restart $(SYNC_RUN) | tee $(SYNC_BUILD)/restart.log
+	grep -q "^RESULT sync_restart PASS" $(SYNC_BUILD)/restart.log
+	! grep -q "FAIL\|%Error" $(SYNC_BUILD)/restart.log
 
 test-sync-rsearch-margin:
 	$(PY) $(IW_ROOT)/dv/sync/rsearch_margin.py 300
