@@ -449,10 +449,13 @@ restart with the new configuration. A refused apply does not cancel a
 waiting restart request, which is then carried out with the applied
 configuration. Restarts of different carriers are independent.
 
-The CFG_ERR cause is also raised once for every restart after which the new
-plan of the carrier has PLAN_ERROR set, in the clock in which that plan first
-shows. An apply of a center frequency without a plan therefore raises it
-every time, also when the previous plan had the same error.
+The CFG_ERR cause is also raised once for every restart of an enabled
+carrier after which the new plan has PLAN_ERROR set, in the clock in which
+that plan first shows. An apply of a center frequency without a plan
+therefore raises it every time, also when the previous plan had the same
+error. The center frequency of a disabled carrier is not used, so a restart
+that leaves the carrier disabled raises no CFG_ERR for its plan, whatever the
+center frequency. The N_D check still applies to it.
 
 Counters
 ~~~~~~~~
@@ -468,7 +471,14 @@ and every out_admit, out_drop and fft_drop_data event takes one. Events of one
 clock are added together, and the count never goes below zero, nor above 255.
 The events of a restart clock belong to the symbols before the restart. When
 the carrier restarts, the count including the events of that clock is added
-to CNT_DISCARD and the count becomes zero. When the amount added is not zero,
+to CNT_DISCARD and the count becomes zero.
+
+A data symbol leaves the framer in the clock in which its first sample
+reaches the synchronizer's output. A symbol of the old epoch whose first
+sample reaches the output in the restart clock raises its data_start event in
+that clock, so it is counted in CNT_DISCARD, although none of its samples is
+passed on. A symbol whose first sample would reach the output after the
+restart clock has not left the framer, raises no event and is not counted. When the amount added is not zero,
 the carrier's gap_set pulse is sent to the equalizer one clock later, so that
 the next data symbol admitted for the carrier carries the gap flag.
 
@@ -508,7 +518,8 @@ carrier c in bits [8 c + 5 : 8 c]. The other bits read as zero.
      - fft_drop
    * - 8 c + 4
      - CFG_ERR
-     - a refused apply, or a restart whose new plan has PLAN_ERROR
+     - a refused apply, or a restart of an enabled carrier whose new plan
+       has PLAN_ERROR
    * - 8 c + 5
      - RSEARCH_FAIL
      - rsearch_fail

@@ -138,10 +138,22 @@ one run:
   mid = first + ((last - first) >> 1).
 - A run is abandoned without a detection when n - first reaches 1,535. A
   constant tone would otherwise hold a run open forever.
-- A run that opens at n = 1,023, the first sample that can be eligible,
-  gives no detection, because its start was cut by the hold-off and its
-  center is late. A window that late makes R look like a shifted Zadoff-Chu
-  sequence, and the integer offset search would pass a wrong shift.
+- A run gives a detection only if the 64 samples before its first sample
+  were counted after the hold-off and none of them was eligible. A run that
+  opens earlier is followed to its close as usual but gives no detection.
+
+The last rule keeps a plateau that the hold-off cut from being taken as
+whole. A run that opens at n = 1,023 has lost its start, and at 3 dB SNR the
+metric of a plateau whose leading slope straddles the hold-off often crosses
+the threshold only a few samples after it. Such a run looks whole, but the
+noise that kept its first samples below the threshold is not balanced at its
+trailing edge, and its center lies about 32 samples after the plateau's (up
+to 63 in the directed case). A window that late makes R look like a shifted
+Zadoff-Chu sequence, and the integer offset search would pass a wrong shift.
+The carrier is detected on the next S instead. Every run after the first
+follows at least 64 samples that were not eligible, because that is how the
+run before it closed, so the rule binds only after a restart and after an
+abandoned run.
 
 The run also sums the normalized P' of its eligible samples (28 bits signed
 per component) for the fractional offset.
@@ -151,7 +163,8 @@ Hold-off
 
 No sample is eligible before n = 1,023, so the sums are complete before the
 first decision after a restart. While iw_ddc holds valid low after a restart,
-n does not advance.
+n does not advance. With the plateau rule above, the first detection after a
+restart comes from a run that opens at n = 1,087 or later.
 
 Timing point
 ~~~~~~~~~~~~
@@ -226,7 +239,12 @@ counter wraps at 256.
 
 The window of every symbol is delivered while the carrier is in acquire or
 track. data_start_o[c] is asserted with the first sample of each data symbol
-on sym_o. A framed sample leaves on sym_o in the slot of its carrier, exactly
+on sym_o. In the restart clock of carrier c it is also asserted when the
+first sample of a data symbol of the previous epoch reaches the output,
+although the epoch compare keeps that sample off sym_o, because the events of
+a restart clock are counted for the symbols before the restart (interface
+chapter, Counters). A first sample of an older epoch that reaches the output
+in a later clock asserts nothing. A framed sample leaves on sym_o in the slot of its carrier, exactly
 4,132 clocks after it arrived on sample_i, so sample j leaves 36 clocks after
 sample j + 1,024 of the same carrier arrived.
 
@@ -526,7 +544,8 @@ Events
    * - slip
      - a period of 1,151 or 1,153 samples starts
    * - data_start
-     - the first sample of a data symbol is on sym_o
+     - the first sample of a data symbol is on sym_o, or reaches the output
+       in the carrier's restart clock
    * - restart_req
      - together with lock_loss, or on an R failure in acquire
 
@@ -568,6 +587,21 @@ part, the integer offset check passes and the total offset
    * - integer offset margin in floating point
      - ``make test-sync-rsearch-margin``
      - 4.69 dB minimum
+   * - a first S whose leading slope straddles the end of the hold-off at
+       3 dB SNR, on four carriers whose first run opens 1 to 63 samples
+       after the hold-off with its center 32 or more samples late; no
+       detection from that run, and the next S detected with R's window
+       within 4 samples of a double-precision model of the metric and the
+       plateau rule
+     - ``make test-sync-cut-plateau``
+     - 4 of 4 carriers, centers of the cut runs 33 to 63 samples late, R's
+       window within 1 sample of the model
+   * - a restart of each carrier in the clock in which the first sample of
+       its data symbol D1, D2 or D3 reaches the output; data_start in that
+       clock, no sample on sym_o, no later data_start of the old epoch, and a
+       new detection
+     - ``make test-sync-restart-clock``
+     - 4 of 4 carriers
 
 The frequency loop, the timing loop with data measurements and the window
 steps after a detection are not run in closed loop at the unit level. They

@@ -439,8 +439,10 @@ module tb_csr;
     write_reg(caddr(2, OffNData), 32'd100);
     write_reg(AddrIrqStatus, 32'hffff_ffff);
 
-    // every restart whose new plan has an error raises cfg_err, a repeated apply too; the plan is
-    // driven as the front-end chapter states it, zero for three clocks after the restart
+    // every restart of an enabled carrier whose new plan has an error raises cfg_err, a repeated
+    // apply too; the plan is driven as the front-end chapter states it, zero for three clocks after
+    // the restart
+    write_reg(caddr(3, OffCtrl), 32'h1);
     wait_clocks(Holdoff);
     for (int k = 0; k < 2; k++) begin
       write_reg(caddr(3, OffApply), 32'h1);
@@ -470,6 +472,27 @@ module tb_csr;
     wait_clocks(2);
     read_reg(AddrIrqStatus, data);
     check(data == 0, "cfg_err without a restart");
+    plan[3] = '0;
+
+    // the center of a disabled carrier is not used, so an apply that disables it raises no cfg_err
+    // even when its plan shows an error
+    write_reg(caddr(3, OffCtrl), 32'h0);
+    wait_clocks(Holdoff);
+    write_reg(AddrIrqStatus, 32'hffff_ffff);
+    write_reg(caddr(3, OffApply), 32'h1);
+    wait (restart[3]);
+    #1;
+    check(!cfg[3].enable, "apply did not disable the carrier");
+    @(negedge clk);
+    plan[3] = '0;
+    wait_clocks(3);
+    @(negedge clk);
+    plan[3].error = 1'b1;
+    wait_clocks(2);
+    read_reg(AddrIrqStatus, data);
+    check(data == 0, $sformatf("apply that disables the carrier raised IRQ_STATUS %08h", data));
+    read_reg(caddr(3, OffStatus), data);
+    check(data[4] == 1'b0, "nd_error after an apply that disables the carrier");
     plan[3] = '0;
     group_result("apply");
   endtask
