@@ -536,7 +536,7 @@ module tb_sync;
             restart_at[c] = trial_clock + PeriodClocks;
           if (slip_o[c] && restart_at[c] >= 0 && restart_clock[c] < 0) restart_slips[c]++;
           if (restart_i[c] && restart_at[c] >= 0) begin
-            restart_clock[c] = trial_clock;
+            restart_clock[c]  = trial_clock;
             restart_starts[c] = data_starts[c];
             if (sym_o.valid && sym_o.tag.carrier == carrier_t'(c)) restart_sym_valid[c]++;
           end else if (restart_clock[c] >= 0) begin
