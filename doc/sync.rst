@@ -244,8 +244,10 @@ first sample of a data symbol of the previous epoch reaches the output,
 although the epoch compare keeps that sample off sym_o, because the events of
 a restart clock are counted for the symbols before the restart (interface
 chapter, Counters). A first sample of an older epoch that reaches the output
-in a later clock asserts nothing. A framed sample leaves on sym_o in the slot of its carrier, exactly
-4,132 clocks after it arrived on sample_i, so sample j leaves 36 clocks after
+in a later clock asserts nothing.
+
+A framed sample leaves on sym_o in the slot of its carrier, exactly 4,132
+clocks after it arrived on sample_i, so sample j leaves 36 clocks after
 sample j + 1,024 of the same carrier arrived.
 
 Derotator
