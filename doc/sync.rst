@@ -585,7 +585,7 @@ part, the integer offset check passes and the total offset
        them on the two-ray channel, misses listed
      - ``make test-sync-detect``
      - 99.00 % (396 of 400); the four misses are two-ray trials whose
-       window was 67 to 84 samples late
+       window was 67 to 81 samples late
    * - integer offset margin in floating point
      - ``make test-sync-rsearch-margin``
      - 4.69 dB minimum
