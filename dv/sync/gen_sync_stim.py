@@ -11,6 +11,8 @@ Output folder:
   trials.txt   one line per trial and carrier:
                trial carrier first_clock samples s_start cfo frac q n_data seed fail_limit withhold
                (withhold is the frame whose R bins the testbench keeps back, -1 for none)
+  expect.txt   one line per carrier in cut mode, empty otherwise:
+               trial carrier expected_r_start cut_center_late cut_first
 """
 import argparse
 import os
@@ -142,6 +144,8 @@ def cut_carriers(seed, count, samples, n_data):
     candidate = seed * 1000
     while len(chosen) < count:
         candidate += 1
+        if candidate > seed * 1000 + 5000:
+            raise SystemExit("no cut plateau among 5,000 candidates")
         rng = np.random.default_rng(candidate)
         cfo = float(rng.uniform(-4.0, 4.0))
         pre = 152 + 8 * int(rng.integers(0, 3))
