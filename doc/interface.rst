@@ -478,9 +478,10 @@ reaches the synchronizer's output. A symbol of the old epoch whose first
 sample reaches the output in the restart clock raises its data_start event in
 that clock, so it is counted in CNT_DISCARD, although none of its samples is
 passed on. A symbol whose first sample would reach the output after the
-restart clock has not left the framer, raises no event and is not counted. When the amount added is not zero,
-the carrier's gap_set pulse is sent to the equalizer one clock later, so that
-the next data symbol admitted for the carrier carries the gap flag.
+restart clock has not left the framer, raises no event and is not counted.
+When the amount added to CNT_DISCARD is not zero, the carrier's gap_set pulse
+is sent to the equalizer one clock later, so that the next data symbol
+admitted for the carrier carries the gap flag.
 
 A transform drop (fft_drop_data) always takes the newest symbol in flight.
 The symbols still in flight ahead of it are older and leave first, each with
