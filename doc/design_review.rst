@@ -217,7 +217,8 @@ the last column says otherwise.
        marks are kept per in-flight place, and the interrupt is raised on
        every restart whose new plan has a plan error.
      - ``make test-csr``, ``make formal-csr-carrier``,
-       ``make test-top-restart-clock`` and ``make test-top-cfg-err``
+       ``make test-sync-restart-clock``, ``make test-top-restart-clock`` and
+       ``make test-top-cfg-err``
    * - DR17
      - The loop increment took the window distance of two symbols as the
        difference of the floors of their window offsets, without the wrap at
@@ -307,7 +308,11 @@ finding was then checked against the specification and the RTL.
      - medium
      - None needed. Every event source is gated by the carrier's current
        epoch, and events of the restart clock go into the discard amount.
-     - ``make test-csr`` and ``make test-top-restart-clock``
+       A data symbol of the old epoch whose first sample reaches the
+       synchronizer's output in the restart clock raises data_start there
+       and is counted as discarded.
+     - ``make test-csr``, ``make test-sync-restart-clock`` and
+       ``make test-top-restart-clock``
    * - F8
      - A transform drop of a data symbol leaves the pilots that the symbol
        would have written unset, so its neighbours are equalized with
@@ -321,15 +326,20 @@ finding was then checked against the specification and the RTL.
      - An apply that disables a carrier whose shadow centre has no plan
        raises the configuration-error interrupt.
      - low
-     - None. Listed in the known issues.
-     - none
+     - CFG_ERR for a plan error is raised only when the applied
+       configuration enables the carrier. The planner already gives a
+       disabled carrier no plan error.
+     - ``make test-csr`` (apply group) and ``make test-top-cfg-err``
    * - F10
      - At 3 dB SNR the metric can cross the threshold a few samples after
        the hold-off ends, so a plateau cut by the hold-off looks whole and
        the centre estimate is about 32 samples late.
      - medium
-     - None yet. Listed in the known issues.
-     - ``make test-sync-detect`` (no such case is drawn on purpose)
+     - A run gives a detection only after 64 samples counted after the
+       hold-off that were not eligible. A carrier whose first run opens
+       within 64 samples of the hold-off is detected on the next S. This
+       changes the plateau rule and was reviewed again (G rows below).
+     - ``make test-sync-cut-plateau`` and ``make test-sync-detect``
    * - F11
      - The minimum time from R's last bin to D0's first bin is 823 clocks
        (R waiting 3,072 clocks, D0 none), not 3,831. The copy of about 50

@@ -22,13 +22,6 @@ Failing tests
        1.4 to 1.5 dB against the ideal receiver with white noise at that
        level and no clock offset, so the loss is the noise gain of the pilot
        interpolation and not the offset tracking.
-   * - ``make test-top-restart-clock`` fails
-     - A data symbol whose first sample leaves the framer in its carrier's
-       restart clock is already masked by the new epoch, so it raises no
-       data_start event and is neither delivered nor counted in CNT_DISCARD
-       (expected 3, observed 2). The same case with an out_admit event in
-       the restart clock passes.
-
    * - ``make test-top-random`` fails
      - Seeds 69 and 6 of the five in CI end 0.4 to 5.6 dB above the
        double-precision receiver's EVM against a margin of 0.3 dB (seed 69,
@@ -141,27 +134,29 @@ Weaknesses found and left
    * - Item
      - Reason
    * - Detection margin
-     - The campaign gives exactly 99.00 % (396 of 400) at 3 dB SNR. The four
-       misses are two-ray trials whose R window lands 67 to 84 samples late.
+     - The campaign gives exactly 99.00 % (396 of 400) at 3 dB SNR
+       (``make test-sync-detect``). The four misses are two-ray trials whose
+       R window lands 67 to 81 samples late.
    * - First data symbol after a late detection
      - The first data symbol keeps 8 samples of lead beyond the detection's
        bias. A detection more than 24 samples late lets its window overlap
        the next symbol until R's correction arrives, which today happens
        only in the 3 dB two-ray misses above.
-   * - Cut plateau at low SNR
-     - At 3 dB SNR the metric can cross the threshold a few samples after
-       the hold-off ends, so a plateau cut by the hold-off can look whole and
-       the centre estimate is then about 32 samples late. No directed case
-       exists.
    * - Transform drop
      - A dropped data symbol writes no pilots, so its neighbours are
        equalized with entries from eight symbols earlier without a flag, and
        a dropped R raises no gap flag. A transform drop cannot occur at the
        specified load. A drop behind eight or more older symbols in flight
        keeps its gap flag at the eighth place.
-   * - Configuration error on a disable
-     - An apply that disables a carrier whose shadow centre has no plan
-       raises the configuration-error interrupt.
+   * - Disable at the top level
+     - The rule that a disabled carrier raises no configuration error is
+       checked in ``make test-csr`` only. ``make test-top-cfg-err`` has no
+       disable step.
+   * - Symbols inside the synchronizer at a restart
+     - A data symbol of the old epoch whose first sample is still in the
+       derotator pipeline (about 20 clocks) at the restart has not left the
+       framer by the interface chapter's definition, so it is not counted in
+       CNT_DISCARD.
    * - Reference sum in the CORDIC at a restart
      - The restart rule covers a reference sum that waits for the CORDIC
        but not one that is already being vectored when its carrier
