@@ -367,3 +367,115 @@ finding was then checked against the specification and the RTL.
      - ``make test-top-four-aligned``
 
 The earlier integration changes C1 and C2 are part of this review.
+
+Third review: plateau rule, restart clock and disabled carriers
+---------------------------------------------------------------
+
+Three rules changed after the second review: a run gives a detection only
+after 64 quiet samples counted from the end of the hold-off (finding F10), a
+data symbol of the old epoch whose first sample reaches the synchronizer's
+output in the restart clock raises data_start and is counted as discarded,
+and a restart that leaves a carrier disabled raises no configuration error
+for its plan (F9). One reviewer read only the requirements and a description
+of the three rules. Each finding was then checked against the specification
+and the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - G1
+     - If the quiet count were not cleared by an eligible sample, a run
+       opening right after an abandoned run would count as preceded by 64
+       quiet samples.
+     - medium
+     - None needed. The count is of consecutive samples that were not
+       eligible, cleared by every eligible sample and at a restart, as the
+       rule's wording says, and iw_sync_corr clears it so.
+     - read in iw_sync_corr; no directed case of a run after an abandoned
+       one
+   * - G2
+     - A restart in the middle of an open run could close it in the new
+       epoch with a centre built from both epochs.
+     - medium
+     - None needed. A restart closes the carrier's open run without a
+       detection.
+     - read in iw_sync_corr; no directed case
+   * - G3
+     - An S whose run opens within 64 samples of the hold-off is detected
+       one frame later, a dead zone after every restart.
+     - medium
+     - Stated in the synchronizer chapter (Hold-off). The detection
+       campaign's trials were not redrawn, and its output is unchanged line
+       for line.
+     - ``make test-sync-detect``
+   * - G4
+     - The reason given for the rule understated the lateness of a cut run,
+       which grows with the part of the plateau that was cut.
+     - low
+     - The synchronizer chapter's wording is corrected.
+     - none needed
+   * - G5
+     - A sample counter that wraps would bring the hold-off back.
+     - low
+     - None needed. The counter stops at 1,024 until the next restart.
+     - read in iw_sync_corr
+   * - G6
+     - An old-epoch symbol downstream of the framer could raise an event
+       after the restart and make the new in-flight count go below zero.
+     - high
+     - None needed. Every event source is gated by the carrier's current
+       epoch (F7).
+     - ``make test-csr`` and ``make test-top-restart-clock``
+   * - G7
+     - Whether a symbol near a restart counts as discarded depends on the
+       clock in which its first sample reaches the synchronizer's output.
+     - medium
+     - Partly stated. The synchronizer chapter gives the latency from its
+       input (4,132 clocks). A latency from the ADC input to that point is
+       not given in one place.
+     - ``make test-top-restart-clock``
+   * - G8
+     - A consumer that took data_start as the start of a symbol would wait
+       for samples that never come.
+     - low
+     - None needed. data_start goes to the counters only.
+     - ``make test-sync-restart-clock``
+   * - G9
+     - Two restarts in a row, the second discarding nothing, could lose the
+       gap flag of the first.
+     - low
+     - None needed. The equalizer keeps a gap flag until the carrier's next
+       admitted symbol takes it.
+     - read in iw_eq; no directed case of two restarts in a row
+   * - G10
+     - "A restart of an enabled carrier" could be read as enabled before the
+       restart, so disabling a carrier while writing a centre without a plan
+       would raise CFG_ERR and enabling one would not.
+     - medium
+     - The interface chapter now says "after which the carrier is enabled",
+       which is what iw_csr_carrier checks.
+     - ``make test-csr`` (apply group)
+   * - G11
+     - If the enable could change without a restart, enabling a carrier
+       with a bad centre would raise nothing.
+     - medium
+     - None needed. CTRL is a shadow register and changes the carrier only
+       through an apply, which restarts it.
+     - read in the interface chapter
+   * - G12
+     - The N_D check of a disabled carrier could block its disable.
+     - low
+     - None needed. Apply is per carrier and N_D resets to 4, a valid value.
+     - read in the interface chapter
+   * - G13
+     - PLAN_ERROR of a disabled carrier was not stated.
+     - low
+     - The status table now says it is low while the carrier is disabled,
+       as the front-end planner gives it.
+     - read in the front-end chapter

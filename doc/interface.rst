@@ -389,7 +389,8 @@ sign-extended to 32 bits.
      - the front end has a stage plan for the applied center frequency
    * - [3]
      - PLAN_ERROR
-     - no stage plan exists for the applied center frequency
+     - no stage plan exists for the applied center frequency of an enabled
+       carrier; low while the carrier is disabled
    * - [4]
      - ND_ERROR
      - the last apply was refused because of N_D, cleared by the next apply
@@ -449,8 +450,8 @@ restart with the new configuration. A refused apply does not cancel a
 waiting restart request, which is then carried out with the applied
 configuration. Restarts of different carriers are independent.
 
-The CFG_ERR cause is also raised once for every restart of an enabled
-carrier after which the new plan has PLAN_ERROR set, in the clock in which
+The CFG_ERR cause is also raised once for every restart after which the
+carrier is enabled and its new plan has PLAN_ERROR set, in the clock in which
 that plan first shows. An apply of a center frequency without a plan
 therefore raises it every time, also when the previous plan had the same
 error. The center frequency of a disabled carrier is not used, so a restart
@@ -519,8 +520,8 @@ carrier c in bits [8 c + 5 : 8 c]. The other bits read as zero.
      - fft_drop
    * - 8 c + 4
      - CFG_ERR
-     - a refused apply, or a restart of an enabled carrier whose new plan
-       has PLAN_ERROR
+     - a refused apply, or a restart after which the carrier is enabled and
+       its new plan has PLAN_ERROR
    * - 8 c + 5
      - RSEARCH_FAIL
      - rsearch_fail

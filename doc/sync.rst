@@ -147,8 +147,10 @@ whole. A run that opens at n = 1,023 has lost its start, and at 3 dB SNR the
 metric of a plateau whose leading slope straddles the hold-off often crosses
 the threshold only a few samples after it. Such a run looks whole, but the
 noise that kept its first samples below the threshold is not balanced at its
-trailing edge, and its center lies about 32 samples after the plateau's (up
-to 63 in the directed case). A window that late makes R look like a shifted
+trailing edge, and its center lies late by half the part of the plateau that
+was cut (33 to 63 samples in the directed case, more for a longer cut). A run
+that opens after 64 quiet samples is one that would also have opened if the
+carrier had been running. A window that late makes R look like a shifted
 Zadoff-Chu sequence, and the integer offset search would pass a wrong shift.
 The carrier is detected on the next S instead. Every run after the first
 follows at least 64 samples that were not eligible, because that is how the
