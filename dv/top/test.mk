@@ -25,7 +25,7 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-offsets test-top-offsets-fractional test-top-sco test-top-slip-on-r \
   test-top-sco-floor test-top-sco-100 \
   test-top-64-frames test-top-random test-top-restart-clock test-top-cfg-err \
-  test-top-r-back-to-back test-top-fe-corners test-top-residual
+  test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat
 
 .PHONY: top-sim test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-64-frames \
   test-top-random-stall \
@@ -33,7 +33,7 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-offsets test-top-offsets-fractional test-top-sco test-top-slip-on-r \
   test-top-sco-floor test-top-sco-100 test-top-sco-long \
   test-top-random test-top-random-more test-top-restart-clock test-top-cfg-err \
-  test-top-r-back-to-back test-top-fe-corners test-top-residual
+  test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat
 
 top-sim: $(TOP_SIM)
 
@@ -126,6 +126,9 @@ test-top-restart-clock: $(TOP_SIM) pyenv
 
 test-top-cfg-err: $(TOP_SIM) pyenv
 	$(TOP_RUN) cfg-err top_cfg_err cfg_err no
+
+test-top-set3-flat: $(TOP_SIM) pyenv
+	$(TOP_RUN) set3-flat top_set3_flat stream yes
 
 test-top-r-back-to-back: $(TOP_SIM) pyenv
 	$(TOP_RUN) r-back-to-back top_r_back_to_back stream yes
