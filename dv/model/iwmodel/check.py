@@ -144,6 +144,39 @@ def symbol_end_clock(seg, frame, index, sco_ppm):
     return (seg["frame_start"][frame] + (index + 3) * length) / 4
 
 
+# a window sample leaves the framer 4,132 clocks after it reaches the synchronizer; the front
+# end adds its latency, and the window may sit up to one step of 40 samples early
+FRAMER_CLOCKS = 4132
+FRONT_END_CLOCKS_MAX = cases.CLOCKS_PER_SYMBOL // 4
+WINDOW_EARLY_CLOCKS = 40 * wf.OVERSAMPLE // 4
+
+
+def window_clock(seg, frame, index, sco_ppm):
+    first = (index + 2) * wf.SYM_LEN + wf.CP_LEN - 16
+    return (seg["frame_start"][frame] + first * wf.OVERSAMPLE * (1 + sco_ppm * 1e-6)) / 4
+
+
+def in_flight_bounds(seg, last, clock, sco_ppm):
+    """Old data symbols after the last delivered one that had surely, and that may have, left
+    the framer by a restart at clock, so that the restart must discard and count them."""
+    if last is None:
+        return 0, None
+    sure = possible = 0
+    frame, index = last
+    while True:
+        index += 1
+        if index == seg["n_data"]:
+            frame, index = frame + 1, 0
+        if frame >= len(seg["values"]):
+            break
+        leave = window_clock(seg, frame, index, sco_ppm) + FRAMER_CLOCKS
+        if leave - WINDOW_EARLY_CLOCKS > clock:
+            break
+        possible += 1
+        sure += leave + FRONT_END_CLOCKS_MAX <= clock
+    return sure, possible
+
+
 class CarrierResult:
     def __init__(self):
         self.lost = 0
@@ -185,11 +218,12 @@ def check_carrier(cid, symbols, segs, sco_ppm, clocks):
             if expected_pos and expected_pos[0] < len(seg["values"]) and sym.index == expected_pos[1]:
                 err_cur = error_power(sym, seg, expected_pos[0])
             if err_next < err_cur:
+                sure, possible = in_flight_bounds(seg, pos, nxt["clock_from"], sco_ppm)
                 seg_index += 1
                 seg = nxt
                 pos = None
                 expected_pos = None
-                res.switch_gaps.append((sym.cycle, sym.gap))
+                res.switch_gaps.append((sym.cycle, sym.gap, sure, possible))
 
         if pos is None:
             frame, err = best_frame(sym, seg)
@@ -402,11 +436,24 @@ def main(argv=None):
             failures += check_snapshot(cid, snapshots[cid], expected, carrier, targets)
         elif f"c{cid}_snapshot_clock" in expected:
             failures.append("no counter snapshot in snapshot_counters.txt")
-        for cycle, gap in res.switch_gaps:
-            discard = snapshots.get(cid, {}).get("discard")
-            if carrier.get("restart") and discard is not None and bool(gap) != (discard > 0):
+        # a retune or restart discards and counts the old symbols in flight
+        for cycle, gap, sure, possible in res.switch_gaps:
+            snap = snapshots.get(cid)
+            if snap is None:
+                continue
+            discard = snap["discard"]
+            dropped = discard + snap["out_drop"] + snap["fft_drop"]
+            print(f"MEASURED discard_at_restart carrier {cid} {discard} (old symbols in flight "
+                  f"{sure} to {possible if possible is not None else 'unknown'})")
+            if bool(gap) != (discard > 0):
                 failures.append(f"first symbol after the restart (cycle {cycle}) has gap {int(gap)} "
                                 f"with CNT_DISCARD {discard}")
+            if dropped < sure:
+                failures.append(f"{sure} old symbols in flight at the restart, CNT_DISCARD {discard} "
+                                f"and drops {dropped - discard}")
+            if possible is not None and discard > possible:
+                failures.append(f"CNT_DISCARD {discard} above the {possible} old symbols that can "
+                                "be in flight at the restart")
         key = f"c{cid}_ideal_evm_db"
         if "ideal_margin_db" in targets:
             if key not in expected:
