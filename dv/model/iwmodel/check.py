@@ -419,6 +419,15 @@ def main(argv=None):
         if "evm_db_max" in targets and not evm <= targets["evm_db_max"]:
             failures.append(f"EVM {evm:.2f} dB above {targets['evm_db_max']} dB")
 
+        # the first three data symbols lean on R's pilots and the R-to-D0 measurement
+        if res.symbol_evm:
+            powers = {}
+            for sym_evm, _, index, _ in res.symbol_evm:
+                powers.setdefault(min(index, 3), []).append(10 ** (sym_evm / 10))
+            print(f"MEASURED evm_db_by_data_index carrier {cid} " + " ".join(
+                f"{'D' + str(m) if m < 3 else 'rest'} {10 * np.log10(np.mean(v)):.2f}"
+                for m, v in sorted(powers.items())))
+
         # every data symbol meets the noiseless target where nothing but the design limits it
         if res.symbol_evm:
             sym_evm, frame, index, cycle = max(res.symbol_evm)

@@ -31,9 +31,20 @@ def segment_signal(case, seg, index, n_samples):
     rng = np.random.default_rng([seed, cid, index, 0])
     n_frames = cases.seg_frames(case, seg)
     bb, values, masks = wf.build_frames(n_frames, seg["n_data"], seg["modulation"], rng)
+    start = seg["start_sample"]
+
+    # an S sent early, with silence up to R, looks to the receiver like a detection that much
+    # early, so the first R measurement orders a window step of more than eleven samples
+    lead = int(seg.get("sync_lead_samples", 0))
+    if lead:
+        sync = bb[:wf.SYM_LEN].copy()
+        bb = np.concatenate([np.zeros(lead, complex), bb])
+        bb[:wf.SYM_LEN] = sync
+        bb[wf.SYM_LEN:wf.SYM_LEN + lead] = 0
+        start -= lead * wf.OVERSAMPLE
     bb = wf.apply_channel(bb, seg["channel"])
     noise_rng = np.random.default_rng([seed, cid, index, 1])
-    x = wf.place(bb, seg["start_sample"], n_samples, seg["center_hz"],
+    x = wf.place(bb, start, n_samples, seg["center_hz"],
                  seg["cfo_spacings"] * wf.SPACING, seg["sco_ppm"], seg["level_dbfs"],
                  seg["snr_db"], noise_rng)
     starts = seg["start_sample"] + np.arange(n_frames) * cases.frame_samples(seg)

@@ -1,0 +1,121 @@
+"""Per-symbol and per-band EVM of a simulated case against the reference receivers.
+
+python -m iwmodel.compare --case CASE --dir DIR [--carrier C]
+
+DIR is the case folder of a top-level run (expected.npz and axis.txt). The
+vectors are generated again from the case, and the double-precision receiver
+(float_rx) and the receiver with exact timing and channel (ideal_rx) run on
+them. Only the first signal of each carrier is compared.
+"""
+import argparse
+import os
+import sys
+
+import numpy as np
+
+from . import case as cases
+from . import check
+from . import float_rx
+from . import gen
+from . import ideal_rx
+from . import waveform as wf
+
+# bands of bins v, the outer twelve of each edge apart
+BANDS = ((0, 12), (12, 96), (96, 384), (385, 672), (672, 757), (757, 769))
+
+
+def db(num, den):
+    return 10 * np.log10(num / den) if den > 0 and num > 0 else -np.inf
+
+
+class Profile:
+    """Error and reference power per symbol and per active bin."""
+
+    def __init__(self):
+        self.err = np.zeros(wf.NUM_ACTIVE)
+        self.ref = np.zeros(wf.NUM_ACTIVE)
+        self.symbols = {}
+
+    def add(self, frame, index, values, seg):
+        ref = seg["values"][frame, index]
+        data = ~seg["pilot"][index]
+        err = np.abs(values - ref) ** 2 * data
+        power = np.abs(ref) ** 2 * data
+        self.err += err
+        self.ref += power
+        self.symbols[(frame, index)] = db(err.sum(), power.sum())
+
+    def total(self):
+        return db(self.err.sum(), self.ref.sum())
+
+    def band(self, low, high):
+        sel = (wf.V[wf.ACTIVE] >= low) & (wf.V[wf.ACTIVE] < high)
+        return db(self.err[sel].sum(), self.ref[sel].sum())
+
+
+def design_profile(symbols, seg):
+    """Delivered symbols aligned as the checker aligns them, symbols past the signal left out."""
+    profile = Profile()
+    pos = None
+    for sym in symbols:
+        if pos is None:
+            frame, _ = check.best_frame(sym, seg)
+            if frame is None:
+                continue
+            first_tag = (sym.frame - frame) % 256
+        frame = (sym.frame - first_tag) % 256
+        pos = (frame, sym.index)
+        if frame < len(seg["values"]) and sym.index < seg["n_data"] and len(sym.values) == wf.NUM_ACTIVE:
+            profile.add(frame, sym.index, sym.values, seg)
+    return profile
+
+
+def compare(case, folder, only=None):
+    expected = dict(np.load(os.path.join(folder, "expected.npz")))
+    symbols = check.split_symbols(check.read_axis(os.path.join(folder, "axis.txt")))
+    samples, _ = gen.build(case)
+    for carrier in case["carriers"]:
+        cid = carrier["id"]
+        if only is not None and cid != only:
+            continue
+        segs = check.load_segments(expected, cid)
+        if not segs:
+            continue
+        seg = segs[0]
+        if len(segs) > 1:
+            seg = dict(seg, clock_to=segs[1]["clock_from"])
+        design = design_profile([s for s in symbols if s.carrier == cid
+                                 and (len(segs) == 1 or s.cycle < segs[1]["clock_from"])], seg)
+        model = Profile()
+        found, _ = float_rx.run_carrier(samples, carrier)
+        for sym in found:
+            if sym.frame < len(seg["values"]):
+                model.add(sym.frame, sym.index, sym.values, seg)
+        floor, per_symbol = ideal_rx.evm(samples, carrier, seg["values"], seg["pilot"])
+        ideal = {(f, m): e for f, m, e in per_symbol}
+
+        print(f"carrier {cid}: EVM design {design.total():.2f} dB, double precision "
+              f"{model.total():.2f} dB, ideal {floor:.2f} dB")
+        print("  frame index   design   double    ideal")
+        for key in sorted(set(design.symbols) | set(model.symbols)):
+            row = [design.symbols.get(key), model.symbols.get(key), ideal.get(key)]
+            text = " ".join(f"{v:8.2f}" if v is not None else "       -" for v in row)
+            print(f"  {key[0]:5d} {key[1]:5d} {text}")
+        for low, high in BANDS:
+            print(f"MEASURED band_evm_db carrier {cid} v {low}-{high - 1} design {design.band(low, high):.2f} "
+                  f"double {model.band(low, high):.2f}")
+    return 0
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--dir", required=True)
+    parser.add_argument("--carrier", type=int)
+    args = parser.parse_args(argv)
+    case = cases.load(args.case)
+    return compare(case, args.dir, args.carrier)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
