@@ -116,6 +116,7 @@ def load_segments(expected, cid):
                 "frame_start": expected[p + "frame_start"],
                 "clock_from": int(expected[p + "clock_from"]),
                 "clock_to": int(expected[p + "clock_to"]),
+                "same_signal": bool(int(expected.get(p + "same_signal", 0))),
             })
         s += 1
     return segs
@@ -210,8 +211,11 @@ def check_carrier(cid, symbols, segs, sco_ppm, clocks):
                 frame, index = frame + 1, 0
             expected_pos = (frame, index)
 
-        # a retune moves on to the next transmitted signal
-        if seg_index + 1 < len(segs) and sym.cycle >= segs[seg_index + 1]["clock_from"]:
+        # a retune moves on to the next transmitted signal; a receiver that runs on past the end
+        # of a signal without restarting is still on it, even after a restart's clock
+        beyond = expected_pos is not None and expected_pos[0] >= len(seg["values"])
+        if seg_index + 1 < len(segs) and sym.cycle >= segs[seg_index + 1]["clock_from"] \
+                and not (beyond and segs[seg_index + 1]["same_signal"]):
             nxt = segs[seg_index + 1]
             frame_next, err_next = best_frame(sym, nxt)
             err_cur = np.inf
