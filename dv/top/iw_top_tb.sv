@@ -1084,6 +1084,50 @@ module iw_top_tb;
     if (value[iw_regs_pkg::IrqCfgErr] !== 1'b0) fail("CFG_ERR raised by a valid apply");
   endtask
 
+  // a disable is a restart too, so the applied centre keeps its plan check
+  task automatic run_cfg_err_disable();
+    logic [31:0] status;
+    logic [31:0] value;
+    logic [31:0] cause;
+    carrier_cfg_t good;
+    carrier_cfg_t bad;
+
+    bad   = cfg[0];
+    good  = cfg[1];
+    cause = 32'(1) << iw_regs_pkg::IrqCfgErr;
+    apb_write(iw_regs_pkg::AddrIrqEnable, cause);
+    write_shadow(0, good);
+    apply_carrier(0);
+    wait_clocks(ClocksPerSymbol);
+
+    // without a plan PLAN_ERROR shows and CFG_ERR is raised, with one nothing
+    for (int k = 0; k < 2; k++) begin
+      carrier_cfg_t off;
+      off = k == 0 ? bad : good;
+      off.enable = 1'b0;
+      apb_write(iw_regs_pkg::AddrIrqStatus, '1);
+      write_shadow(0, off);
+      apply_carrier(0);
+      wait_clocks(PlanClocks);
+      read_status(0, status);
+      apb_read(iw_regs_pkg::AddrIrqStatus, value);
+      $display("MEASURED cfg_err_disable %s enabled %0d plan_error %0d cause %0d irq %0d",
+               k == 0 ? "without_plan" : "with_plan", status[5], status[3],
+               value[iw_regs_pkg::IrqCfgErr], irq);
+      if (status[5] !== 1'b0 || status[3] !== (k == 0))
+        fail($sformatf("disable %0d, centre word %08h: STATUS %08h", k, off.center_freq, status));
+      if (value !== (k == 0 ? cause : '0) || irq !== (k == 0))
+        fail($sformatf(
+             "disable %0d, centre word %08h: IRQ_STATUS %08h irq_o %b",
+             k,
+             off.center_freq,
+             value,
+             irq
+             ));
+      wait_clocks(ClocksPerSymbol);
+    end
+  endtask
+
   // every register at its address
   task automatic run_regs();
     logic [31:0] value;
@@ -1219,7 +1263,7 @@ module iw_top_tb;
     if (test_name != "regs") load_case();
     watchdog = adc_lines + longint'(drain_clocks) + longint'(SetupClocks);
     if (test_name == "regs") watchdog = 40 * ClocksPerSymbol;
-    if (test_name == "cfg_err") watchdog = 40 * ClocksPerSymbol;
+    if (test_name == "cfg_err" || test_name == "cfg_err_disable") watchdog = 40 * ClocksPerSymbol;
     if (test_name == "reset") watchdog += 2 * longint'(SetupClocks);
 
     #1ns rst_ni = 1'b0;
@@ -1242,6 +1286,10 @@ module iw_top_tb;
       "cfg_err": begin
         wait_reset_done();
         run_cfg_err();
+      end
+      "cfg_err_disable": begin
+        wait_reset_done();
+        run_cfg_err_disable();
       end
       "reset": run_reset();
       "regs":  run_regs();

@@ -25,7 +25,8 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-offsets test-top-offsets-fractional test-top-sco test-top-slip-on-r \
   test-top-sco-floor test-top-sco-100 \
   test-top-64-frames test-top-random test-top-restart-clock test-top-cfg-err \
-  test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat
+  test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat \
+  test-top-window-step test-top-cfg-err-disable
 
 .PHONY: top-sim test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-64-frames \
   test-top-random-stall \
@@ -33,7 +34,8 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-offsets test-top-offsets-fractional test-top-sco test-top-slip-on-r \
   test-top-sco-floor test-top-sco-100 test-top-sco-long \
   test-top-random test-top-random-more test-top-restart-clock test-top-cfg-err \
-  test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat
+  test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat \
+  test-top-window-step test-top-cfg-err-disable
 
 top-sim: $(TOP_SIM)
 
@@ -129,6 +131,12 @@ test-top-cfg-err: $(TOP_SIM) pyenv
 
 test-top-set3-flat: $(TOP_SIM) pyenv
 	$(TOP_RUN) set3-flat top_set3_flat stream yes
+
+test-top-window-step: $(TOP_SIM) pyenv
+	$(TOP_RUN) window-step top_window_step stream yes
+
+test-top-cfg-err-disable: $(TOP_SIM) pyenv
+	$(TOP_RUN) cfg-err-disable top_cfg_err cfg_err_disable no
 
 test-top-r-back-to-back: $(TOP_SIM) pyenv
 	$(TOP_RUN) r-back-to-back top_r_back_to_back stream yes
