@@ -157,6 +157,13 @@ def checker_checks(work):
     os.remove(os.path.join(out, "axis.txt"))
     verdict("checker_missing_file", quiet(check.main, ["--case", case_path, "--dir", out]) != 0)
 
+    # D1 to D3 of frame 0 after a delivered D0 and a restart 100 clocks before D2 leaves the
+    # framer: D1 has surely left it, D2 may have, and D3 has not
+    seg = {"n_data": 4, "values": np.zeros((2, 4, wf.NUM_ACTIVE)), "frame_start": np.array([0.0, 96768.0])}
+    clock = check.window_clock(seg, 0, 2, 0.0) + check.FRAMER_CLOCKS - 100
+    bounds = tuple(int(b) for b in check.in_flight_bounds(seg, (0, 0), clock, 0.0))
+    verdict("checker_in_flight_bounds", bounds == (1, 2), f"{bounds}")
+
 
 def float_checks():
     case = cases.load(os.path.join(CASES, "top_one_carrier.json"))
