@@ -26,7 +26,7 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-sco-floor test-top-sco-100 \
   test-top-64-frames test-top-random test-top-restart-clock test-top-cfg-err \
   test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat \
-  test-top-window-step test-top-cfg-err-disable
+  test-top-window-step test-top-late-detection test-top-cfg-err-disable
 
 .PHONY: top-sim test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-64-frames \
   test-top-random-stall \
@@ -35,7 +35,7 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-sco-floor test-top-sco-100 test-top-sco-long \
   test-top-random test-top-random-more test-top-restart-clock test-top-cfg-err \
   test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat \
-  test-top-window-step test-top-cfg-err-disable
+  test-top-window-step test-top-late-detection test-top-cfg-err-disable
 
 top-sim: $(TOP_SIM)
 
@@ -134,6 +134,9 @@ test-top-set3-flat: $(TOP_SIM) pyenv
 
 test-top-window-step: $(TOP_SIM) pyenv
 	$(TOP_RUN) window-step top_window_step stream yes
+
+test-top-late-detection: $(TOP_SIM) pyenv
+	$(TOP_RUN) late-detection top_late_detection stream yes
 
 test-top-cfg-err-disable: $(TOP_SIM) pyenv
 	$(TOP_RUN) cfg-err-disable top_cfg_err cfg_err_disable no

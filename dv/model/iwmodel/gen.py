@@ -34,14 +34,18 @@ def segment_signal(case, seg, index, n_samples):
     start = seg["start_sample"]
 
     # an S sent early, with silence up to R, looks to the receiver like a detection that much
-    # early, so the first R measurement orders a window step of more than eleven samples
+    # early, so the first R measurement orders a window step of more than eleven samples; an S
+    # sent late loses its tail to R and moves the detection by half its delay
     lead = int(seg.get("sync_lead_samples", 0))
-    if lead:
-        sync = bb[:wf.SYM_LEN].copy()
+    sync = bb[:wf.SYM_LEN].copy()
+    if lead > 0:
         bb = np.concatenate([np.zeros(lead, complex), bb])
         bb[:wf.SYM_LEN] = sync
         bb[wf.SYM_LEN:wf.SYM_LEN + lead] = 0
         start -= lead * wf.OVERSAMPLE
+    elif lead < 0:
+        bb[:wf.SYM_LEN] = 0
+        bb[-lead:wf.SYM_LEN] = sync[:wf.SYM_LEN + lead]
     bb = wf.apply_channel(bb, seg["channel"])
     noise_rng = np.random.default_rng([seed, cid, index, 1])
     x = wf.place(bb, start, n_samples, seg["center_hz"],
