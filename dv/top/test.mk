@@ -26,7 +26,8 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-sco-floor test-top-sco-100 \
   test-top-64-frames test-top-random test-top-restart-clock test-top-cfg-err \
   test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat \
-  test-top-window-step test-top-late-detection test-top-cfg-err-disable
+  test-top-window-step test-top-late-detection test-top-reacquire test-top-cfg-err-disable \
+  test-model-detect
 
 .PHONY: top-sim test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-64-frames \
   test-top-random-stall \
@@ -35,7 +36,8 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-sco-floor test-top-sco-100 test-top-sco-long \
   test-top-random test-top-random-more test-top-restart-clock test-top-cfg-err \
   test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat \
-  test-top-window-step test-top-late-detection test-top-cfg-err-disable
+  test-top-window-step test-top-late-detection test-top-reacquire test-top-cfg-err-disable \
+  test-model-detect
 
 top-sim: $(TOP_SIM)
 
@@ -137,6 +139,13 @@ test-top-window-step: $(TOP_SIM) pyenv
 
 test-top-late-detection: $(TOP_SIM) pyenv
 	$(TOP_RUN) late-detection top_late_detection stream yes
+
+test-top-reacquire: $(TOP_SIM) pyenv
+	$(TOP_RUN) reacquire top_reacquire stream yes
+
+# the detection rule of the synchronization chapter in double precision, without the design
+test-model-detect: pyenv
+	PYTHONPATH=$(IW_ROOT)/dv/model $(PY) -m iwmodel.detect
 
 test-top-cfg-err-disable: $(TOP_SIM) pyenv
 	$(TOP_RUN) cfg-err-disable top_cfg_err cfg_err_disable no

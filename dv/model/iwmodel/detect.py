@@ -1,0 +1,134 @@
+"""Detection of S by the rules of the synchronization chapter, in double precision.
+
+python -m iwmodel.detect measures how late the centre estimate comes when S follows data,
+noiseless over the frames of many case seeds, and at 3 dB SNR with the carrier's hold-off
+ending just before the metric crosses the threshold (a cut plateau).
+"""
+import argparse
+import sys
+
+import numpy as np
+
+from . import waveform as wf
+
+HALF = wf.FFT_N // 2
+HOLD_OFF = wf.FFT_N - 1
+RUN_CLOSE = 64
+RUN_MIN = 63
+RUN_ABANDON = 1535
+CENTRE_TO_USEFUL = 959
+THRESHOLD = 0x6000 / 65536
+
+# a centre later than this lets the first data symbol's window overlap the next symbol
+LATE_LIMIT = 24
+
+
+def sums(r):
+    """P[n] and E[n] of the correlator and E_new, indexed by the newest sample n."""
+    prod = np.zeros(len(r), complex)
+    prod[HALF:] = r[HALF:] * np.conj(r[:-HALF])
+    cp = np.concatenate([[0], np.cumsum(prod)])
+    ce = np.concatenate([[0], np.cumsum(np.abs(r) ** 2)])
+    n = np.arange(len(r))
+    p = cp[n + 1] - cp[np.maximum(n + 1 - HALF, 0)]
+    e = ce[n + 1] - ce[np.maximum(n + 1 - wf.FFT_N, 0)]
+    e_new = ce[n + 1] - ce[np.maximum(n + 1 - HALF, 0)]
+    return p, e, e_new
+
+
+def detect(r, restart=0, threshold=THRESHOLD, floor=None):
+    """First detection after the carrier's restart at sample restart.
+
+    Returns the estimated first useful sample of S and the fractional offset in spacings, or
+    None. Samples before the restart count as zero.
+    """
+    r = np.where(np.arange(len(r)) < restart, 0, r)
+    p, e, e_new = sums(r)
+    if floor is None:
+        floor = np.max(e) * 1e-3
+    e_old = e - e_new
+    eligible = (np.abs(p) >= threshold * e / 2) & (e >= floor) & (8 * e_old >= 3 * e_new)
+    eligible[:restart + HOLD_OFF] = False
+    first = last = None
+    idle = 0
+    total = 0j
+    for n in range(restart + HOLD_OFF, len(r)):
+        if eligible[n]:
+            if first is None:
+                first, total = n, 0j
+            last = n
+            idle = 0
+            total += p[n] / max(e[n], 1e-30)
+            continue
+        if first is None:
+            continue
+        idle += 1
+        if n - first >= RUN_ABANDON:
+            first = None
+        elif idle == RUN_CLOSE:
+            # a run opened by the hold-off has a cut start and a late centre
+            if last - first >= RUN_MIN and first != restart + HOLD_OFF:
+                mid = first + ((last - first) >> 1)
+                return mid - CENTRE_TO_USEFUL, -np.angle(total) / np.pi
+            first = None
+    return None
+
+
+def data_trial(seed):
+    """Lateness of the detection of frame 2's S after a restart in frame 1, noiseless.
+
+    The frames are those that the vector generator draws for carrier 0 of a case with this
+    seed, four data symbols of QPSK and 16-QAM, so a late seed can be replayed at the top level.
+    """
+    rng = np.random.default_rng([seed, 0, 0, 0])
+    bb, _, _ = wf.build_frames(3, 4, ["qpsk", "16qam"], rng)
+    s_start = 2 * wf.frame_len(4)
+    found = detect(bb, restart=s_start - 2000)
+    return None if found is None else found[0] - (s_start + wf.CP_LEN)
+
+
+def cut_plateau_trial(rng, restart_lead, snr_db=3.0):
+    """S at 3 dB after data, the restart restart_lead samples before S's prefix."""
+    symbols = [wf.modulate(wf.data_symbol(0, "qpsk", rng)[0]) for _ in range(3)]
+    sync = wf.modulate(wf.sync_values())
+    x = np.concatenate(symbols + [sync] + symbols)
+    s_start = 3 * wf.SYM_LEN
+    power = np.mean(np.abs(sync) ** 2)
+    sigma = np.sqrt(wf.noise_var(power, snr_db) / 2)
+    x = x + sigma * (rng.standard_normal(len(x)) + 1j * rng.standard_normal(len(x)))
+    found = detect(x, restart=s_start - restart_lead)
+    if found is None:
+        return None
+    return found[0] - (s_start + wf.CP_LEN)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="detection lateness after data")
+    parser.add_argument("--seeds", type=int, default=100)
+    parser.add_argument("--trials", type=int, default=40)
+    args = parser.parse_args(argv)
+
+    # noiseless S after data, as after a restart or a loss of lock in a running signal
+    errors = {seed: data_trial(seed) for seed in range(1, args.seeds + 1)}
+    found = {seed: e for seed, e in errors.items() if e is not None}
+    late = sorted(((e, seed) for seed, e in found.items() if e > LATE_LIMIT), reverse=True)
+    values = np.array(list(found.values()))
+    print(f"MEASURED detect_after_data seeds {args.seeds} detected {len(found)} mean_late "
+          f"{values.mean():.1f} worst_late {values.max():.1f} later_than_{LATE_LIMIT} {len(late)}")
+    for error, seed in late:
+        print(f"  case seed {seed}: centre {error:.1f} samples late")
+
+    # the hold-off ends a few samples before the 3 dB metric crosses the threshold
+    rng = np.random.default_rng(30)
+    cut = [cut_plateau_trial(rng, 140) for _ in range(args.trials)]
+    hits = [e for e in cut if e is not None]
+    print(f"MEASURED detect_cut_plateau trials {args.trials} detected {len(hits)} "
+          f"late_samples {' '.join(f'{e:.0f}' for e in hits)}")
+
+    ok = len(found) == args.seeds and not late
+    print(f"RESULT detect_after_data {'PASS' if ok else 'FAIL'}")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
