@@ -69,7 +69,7 @@ def detect(r, restart=0, threshold=THRESHOLD, floor=None):
             # a run opened by the hold-off has a cut start and a late centre
             if last - first >= RUN_MIN and first != restart + HOLD_OFF:
                 mid = first + ((last - first) >> 1)
-                return mid - CENTRE_TO_USEFUL, -np.angle(total) / np.pi
+                return mid - CENTRE_TO_USEFUL, np.angle(total) / np.pi
             first = None
     return None
 
