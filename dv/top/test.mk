@@ -25,7 +25,9 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-offsets test-top-offsets-fractional test-top-sco test-top-slip-on-r \
   test-top-sco-floor test-top-sco-100 \
   test-top-64-frames test-top-random test-top-restart-clock test-top-cfg-err \
-  test-top-r-back-to-back test-top-fe-corners test-top-residual
+  test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat \
+  test-top-window-step test-top-late-detection test-top-reacquire test-top-cfg-err-disable \
+  test-model-detect
 
 .PHONY: top-sim test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-64-frames \
   test-top-random-stall \
@@ -33,7 +35,9 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-offsets test-top-offsets-fractional test-top-sco test-top-slip-on-r \
   test-top-sco-floor test-top-sco-100 test-top-sco-long \
   test-top-random test-top-random-more test-top-restart-clock test-top-cfg-err \
-  test-top-r-back-to-back test-top-fe-corners test-top-residual
+  test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat \
+  test-top-window-step test-top-late-detection test-top-reacquire test-top-cfg-err-disable \
+  test-model-detect
 
 top-sim: $(TOP_SIM)
 
@@ -126,6 +130,25 @@ test-top-restart-clock: $(TOP_SIM) pyenv
 
 test-top-cfg-err: $(TOP_SIM) pyenv
 	$(TOP_RUN) cfg-err top_cfg_err cfg_err no
+
+test-top-set3-flat: $(TOP_SIM) pyenv
+	$(TOP_RUN) set3-flat top_set3_flat stream yes
+
+test-top-window-step: $(TOP_SIM) pyenv
+	$(TOP_RUN) window-step top_window_step stream yes
+
+test-top-late-detection: $(TOP_SIM) pyenv
+	$(TOP_RUN) late-detection top_late_detection stream yes
+
+test-top-reacquire: $(TOP_SIM) pyenv
+	$(TOP_RUN) reacquire top_reacquire stream yes
+
+# the detection rule of the synchronization chapter in double precision, without the design
+test-model-detect: pyenv
+	PYTHONPATH=$(IW_ROOT)/dv/model $(PY) -m iwmodel.detect
+
+test-top-cfg-err-disable: $(TOP_SIM) pyenv
+	$(TOP_RUN) cfg-err-disable top_cfg_err cfg_err_disable no
 
 test-top-r-back-to-back: $(TOP_SIM) pyenv
 	$(TOP_RUN) r-back-to-back top_r_back_to_back stream yes
