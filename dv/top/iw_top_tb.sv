@@ -1084,7 +1084,7 @@ module iw_top_tb;
     if (value[iw_regs_pkg::IrqCfgErr] !== 1'b0) fail("CFG_ERR raised by a valid apply");
   endtask
 
-  // a disable is a restart too, so the applied centre keeps its plan check
+  // a disabled carrier's centre is not used, so it shows no plan error and raises no CFG_ERR
   task automatic run_cfg_err_disable();
     logic [31:0] status;
     logic [31:0] value;
@@ -1100,7 +1100,6 @@ module iw_top_tb;
     apply_carrier(0);
     wait_clocks(ClocksPerSymbol);
 
-    // without a plan PLAN_ERROR shows and CFG_ERR is raised, with one nothing
     for (int k = 0; k < 2; k++) begin
       carrier_cfg_t off;
       off = k == 0 ? bad : good;
@@ -1114,9 +1113,9 @@ module iw_top_tb;
       $display("MEASURED cfg_err_disable %s enabled %0d plan_error %0d cause %0d irq %0d",
                k == 0 ? "without_plan" : "with_plan", status[5], status[3],
                value[iw_regs_pkg::IrqCfgErr], irq);
-      if (status[5] !== 1'b0 || status[3] !== (k == 0))
+      if (status[5] !== 1'b0 || status[3] !== 1'b0)
         fail($sformatf("disable %0d, centre word %08h: STATUS %08h", k, off.center_freq, status));
-      if (value !== (k == 0 ? cause : '0) || irq !== (k == 0))
+      if (value !== '0 || irq !== 1'b0)
         fail($sformatf(
              "disable %0d, centre word %08h: IRQ_STATUS %08h irq_o %b",
              k,
