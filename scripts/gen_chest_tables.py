@@ -15,14 +15,18 @@ CONT_PILOTS = [9, 81, 129, 177, 228, 276, 324, 363,
 NUM_GRID = 256
 CORDIC_ITER = 16
 COEF_FRAC = 14
-TAPS = 8
-TAP_LOW = -3
+TAPS = 12
+TAP_LOW = -5
 NUM_SETS = 4
-# (taps, delay half-range in samples) per interpolation set, 0 is linear
-SET_DESIGN = [(2, None), (4, 32.0), (8, 64.0), (8, 112.0)]
+# (taps, centre and half-width of the delay range in samples) per interpolation set, 0 is
+# linear; a centre is a multiple of 4 samples, because the output turn steps in 1/256 turn
+SET_DESIGN = [(2, 16, None), (12, 20, 20.0), (12, 32, 32.0), (12, 64, 64.0)]
 PILOT_SNR_DB = 30.0
-# edge cases: 0 is the middle, 1..4 are g0 = -1..2, 5..8 are g0 = 252..255
-EDGE_G0 = [None, -1, 0, 1, 2, 252, 253, 254, 255]
+TURN_STEPS = 256
+TURN_FRAC = 14
+# edge cases: 0 is the middle, 1..6 are g0 = -1..4, 7..12 are g0 = 250..255
+TAP_HIGH = TAP_LOW + TAPS - 1
+EDGE_G0 = [None] + list(range(-1, -TAP_LOW)) + list(range(NUM_GRID - TAP_HIGH, NUM_GRID))
 
 
 def prbs(length):
@@ -59,7 +63,7 @@ def linear_row(available, target):
 
 
 def coef_row(design, g0, d):
-    taps, half_range = design
+    taps, _, half_range = design
     target = g0 + d / 3.0
     window = [g0 + t for t in range(TAP_LOW, TAP_LOW + TAPS)]
     available = [g for g in window if 0 <= g < NUM_GRID]
@@ -96,9 +100,11 @@ def evaluate(table, delays, gains):
     v = np.arange(NUM_V)
     k = v - DC
     chan = sum(a * np.exp(-2j * np.pi * k * t / 1024) for a, t in zip(gains, delays))
-    grid = chan[1 + 3 * np.arange(NUM_GRID)] * gain
+    grid_k = 1 + 3 * np.arange(NUM_GRID) - DC
     result = []
-    for set_rows in table:
+    for set_rows, design in zip(table, SET_DESIGN):
+        centre = design[1]
+        grid = chan[1 + 3 * np.arange(NUM_GRID)] * gain * np.exp(2j * np.pi * centre * grid_k / 1024)
         est = np.zeros(NUM_V, complex)
         for vv in range(NUM_V):
             g0 = (vv - 1) // 3
@@ -109,6 +115,7 @@ def evaluate(table, delays, gains):
                 g = g0 + TAP_LOW + t
                 if 0 <= g < NUM_GRID:
                     est[vv] += c / 2 ** COEF_FRAC * grid[g]
+        est *= np.exp(-2j * np.pi * centre * k / 1024)
         mask = v != DC
         err = np.sum(np.abs(est[mask] - chan[mask]) ** 2) / np.sum(np.abs(chan[mask]) ** 2)
         result.append(10 * np.log10(err))
@@ -136,6 +143,11 @@ def main():
     rho = [turns16(-ZC_ROOT * u * (u + 1) / (2.0 * ZC_LEN) + sign[u] / 2.0) for u in CONT_PILOTS]
     atan = [int(round(math.atan(2.0 ** -i) / (2 * math.pi) * 65536)) for i in range(CORDIC_ITER)]
     table = coef_table()
+    steps = [design[1] * TURN_STEPS // 1024 for design in SET_DESIGN]
+    assert all(design[1] * TURN_STEPS % 1024 == 0 for design in SET_DESIGN)
+    turn = [np.exp(-2j * np.pi * i / TURN_STEPS) * 2 ** TURN_FRAC for i in range(TURN_STEPS)]
+    turn_re = [int(round(z.real)) for z in turn]
+    turn_im = [int(round(z.imag)) for z in turn]
 
     if args.evaluate:
         for delays in ([16.0, 16.0], [16.0, 35.2], [16.0, 60.0], [16.0, 120.0]):
@@ -154,6 +166,7 @@ def main():
     lines.append(f"  localparam int signed FirTapLow = {TAP_LOW};")
     lines.append(f"  localparam int unsigned FirSets = {NUM_SETS};")
     lines.append(f"  localparam int unsigned FirEdges = {len(EDGE_G0)};")
+    lines.append(f"  localparam int unsigned TurnFrac = {TURN_FRAC};")
     lines.append("")
     lines.append("  // pilot sign p(v), bit v")
     lines.append(f"  localparam logic [{NUM_V - 1}:0] PilotSign = {NUM_V}'b{sign_bits};")
@@ -178,8 +191,20 @@ def main():
     lines.append(sv_list(atan, 8, 16))
     lines.append("  };")
     lines.append("")
+    lines.append("  // centre of each set in steps of 1/256 turn per bin")
+    lines.append(f"  localparam logic [4:0] FirCentre[{NUM_SETS}] = '{{" +
+                 ", ".join(f"5'd{x}" for x in steps) + "};")
+    lines.append("")
+    lines.append(f"  // output turn exp(-j 2 pi i / {TURN_STEPS})")
+    lines.append(f"  localparam logic signed [15:0] TurnRe[{TURN_STEPS}] = '{{")
+    lines.append(sv_list(turn_re, 8, 16))
+    lines.append("  };")
+    lines.append(f"  localparam logic signed [15:0] TurnIm[{TURN_STEPS}] = '{{")
+    lines.append(sv_list(turn_im, 8, 16))
+    lines.append("  };")
+    lines.append("")
     lines.append("  // interpolation rows [set][edge][d][tap], cordic gain removed")
-    lines.append("  localparam logic signed [15:0] FirCoef[4][9][3][8] = '{")
+    lines.append(f"  localparam logic signed [15:0] FirCoef[{NUM_SETS}][{len(EDGE_G0)}][3][{TAPS}] = '{{")
     set_text = []
     for set_rows in table:
         edge_text = []

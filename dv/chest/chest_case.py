@@ -62,12 +62,15 @@ CASES = {
     # every interpolation set on a short channel
     "sets": dict(carriers=[0, 1, 2, 3], n_data=4, frames=3, snr_db=None, eps=0.0, ppm=0.0, q=0,
                  interp_set=[0, 1, 2, 3], seed=6),
+    # every interpolation set on a flat channel, against the noiseless target
+    "flat": dict(carriers=[0, 1, 2, 3], n_data=4, frames=3, snr_db=None, eps=0.0, ppm=0.0, q=0,
+                 interp_set=[0, 1, 2, 3], seed=9, flat=True),
 }
 
 # estimation error limits in dB
 LIMITS = {"wrap": -38.0, "basic": -40.0, "full": -30.0, "drift": -38.0, "rfail": -38.0, "restart": -38.0,
           "refsum": -38.0, "rback": -38.0,
-          "sets": [-33.0, -38.0, -40.0, -35.0]}
+          "sets": [-33.0, -38.0, -40.0, -35.0], "flat": -38.0}
 
 
 def prbs(length):
@@ -99,10 +102,12 @@ def qam16(rng, n):
     return levels[rng.integers(0, 4, n)] + 1j * levels[rng.integers(0, 4, n)]
 
 
-def channel(rng, carrier):
+def channel(rng, carrier, flat=False):
     # static two-ray; the window sits 16 samples early in the prefix
     delays = [16.0, 16.0 + 12.0 + 6.0 * carrier]
     gains = [1.0, 0.45 * np.exp(2j * np.pi * rng.random())]
+    if flat:
+        delays, gains = delays[:1], [math.sqrt(1 + 0.45 ** 2)]
     h = sum(g * np.exp(-2j * np.pi * K * d / FFT_N) for g, d in zip(gains, delays))
     return h / math.sqrt(1 + 0.45 ** 2)
 
@@ -166,7 +171,7 @@ def gen(case_name, out_dir):
     total_symbols = p["frames"] * (p["n_data"] + 2)
 
     for c in p["carriers"]:
-        h = channel(rng, c)
+        h = channel(rng, c, p.get("flat", False))
         expect["noise"][c] = sigma2
         if "offsets" in p:
             start = p["offsets"][c]

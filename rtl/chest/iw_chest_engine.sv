@@ -46,22 +46,22 @@ module iw_chest_engine
   // pipeline timing: grid slot j issues at 3 j and 3 j + 1 and enters the
   // window at 3 j + GridLat; bin v is filtered at v + FirAt and its re is
   // loaded at v + LoadAt
+  localparam int FirTapHigh = int'(FirTaps) + FirTapLow - 1;
   localparam int unsigned CordicLat = CordicIter + 1;
   localparam int unsigned GridLat = CordicLat + 4;
-  localparam int unsigned FirAt = GridLat + 11;
-  localparam int unsigned FirLat = 4;
+  localparam int unsigned FirAt = GridLat + 3 * FirTapHigh - 1;
+  localparam int unsigned FirLat = 7;
   localparam int unsigned LoadAt = FirAt + FirLat - 1;
+  localparam int unsigned TurnAt = FirAt + 4;
   localparam int unsigned ReadAt = LoadAt - 1;
   localparam logic ReadParity = 1'(ReadAt % 2);
-  localparam int unsigned GridSlots = NumGridPilots + 4;
+  localparam int unsigned GridSlots = NumGridPilots + FirTapHigh;
   localparam int unsigned DataEnd = LoadAt + NumActive + 1;
   localparam int unsigned RefBins = NumBinsOut;
   localparam int unsigned RefEnd = RefBins + 1 + CordicLat + 4;
   localparam int unsigned PilotW = SampleW + 3;
   localparam int unsigned RotW = PilotW + 4;
   localparam int unsigned GridValW = SampleW + 2;
-  localparam int unsigned ProdW = GridValW + 16;
-  localparam int unsigned SumW = ProdW + 3;
   localparam int unsigned TimeW = 10;
   localparam logic signed [15:0] InvGain = 16'sd19898;
 
@@ -347,11 +347,15 @@ module iw_chest_engine
   assign issue_weight = issue_late ? weight_late_q[issue_r] : weight_early_q[issue_r];
   assign issue_pilot = issue && (slot_q < 9'(NumGridPilots)) && (issue_weight != 3'd0);
 
-  // stage s0: table read and delay ramp product
+  // stage s0: table read, delay ramp product and the turn by the set's centre
   logic s0_valid, s0_late, s0_pilot;
   logic [2:0] s0_weight;
   phase_t s0_dphase;
   logic signed [25:0] s0_ramp;
+  logic [7:0] centre_product;
+  logic [7:0] s0_centre;
+
+  assign centre_product = 8'(grid_k_q) * 8'(FirCentre[set_q]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -367,6 +371,7 @@ module iw_chest_engine
     s0_weight <= issue_weight;
     s0_dphase <= issue_late ? dphase_late_q[issue_r] : dphase_early_q[issue_r];
     s0_ramp   <= 26'(grid_k_q) * 26'(issue_late ? dwin_late_q[issue_r] : dwin_early_q[issue_r]);
+    s0_centre <= centre_product;
   end
 
   // stage s1: pilot and angle
@@ -390,7 +395,7 @@ module iw_chest_engine
     s1_weight <= s0_weight;
     s1_pilot_re <= s0_pilot ? PilotW'(table_rdata_i.re) : '0;
     s1_pilot_im <= s0_pilot ? PilotW'(table_rdata_i.im) : '0;
-    s1_angle <= s0_dphase + phase_t'((s0_ramp + 26'sd2) >>> 2);
+    s1_angle <= s0_dphase + phase_t'((s0_ramp + 26'sd2) >>> 2) + {s0_centre, 8'd0};
   end
 
   // stage s2: weighted pilot into the rotator, shared with the reference job
@@ -487,95 +492,26 @@ module iw_chest_engine
     end
   end
 
-  logic signed [GridValW-1:0] window_re_q[FirTaps];
-  logic signed [GridValW-1:0] window_im_q[FirTaps];
+  // frequency interpolation and the turn back by the set's centre
+  logic fir_load, turn_load;
+  cplx_t fir_h;
 
-  always_ff @(posedge clk_i) begin
-    if (grid_push) begin
-      for (int t = 0; t < FirTaps - 1; t++) begin
-        window_re_q[t] <= window_re_q[t+1];
-        window_im_q[t] <= window_im_q[t+1];
-      end
-      window_re_q[FirTaps-1] <= GridValW'(grid_sum_re >>> 2);
-      window_im_q[FirTaps-1] <= GridValW'(grid_sum_im >>> 2);
-    end
-  end
+  assign fir_load  = run && (time_q >= TimeW'(FirAt - 1)) && (time_q < TimeW'(FirAt - 1 + NumActive + 1));
+  assign turn_load = run && (time_q >= TimeW'(TurnAt));
 
-  // coefficient row of the next bin, g0 = floor((v - 1) / 3), d = v - 1 - 3 g0
-  logic fir_load;
-  logic signed [9:0] fir_g0_q;
-  logic [1:0] fir_d_q;
-  logic [3:0] fir_edge;
-  logic signed [15:0] coef_q[FirTaps];
-
-  assign fir_load = run && (time_q >= TimeW'(FirAt - 1)) && (time_q < TimeW'(FirAt - 1 + NumActive + 1));
-
-  always_comb begin
-    if (fir_g0_q <= 10'sd2) begin
-      fir_edge = 4'(fir_g0_q + 10'sd2);
-    end else if (fir_g0_q >= 10'sd252) begin
-      fir_edge = 4'(fir_g0_q - 10'sd247);
-    end else begin
-      fir_edge = 4'd0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fir_g0_q <= '0;
-      fir_d_q  <= '0;
-    end else if (!fir_load) begin
-      fir_g0_q <= -10'sd1;
-      fir_d_q  <= 2'd2;
-    end else if (fir_d_q == 2'd2) begin
-      fir_d_q  <= 2'd0;
-      fir_g0_q <= fir_g0_q + 1'b1;
-    end else begin
-      fir_d_q <= fir_d_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int t = 0; t < FirTaps; t++) begin
-      coef_q[t] <= FirCoef[set_q][fir_edge][fir_d_q][t];
-    end
-  end
-
-  // fir: products, two adder levels, round and saturate
-  logic signed [ProdW-1:0] prod_re_q[FirTaps], prod_im_q[FirTaps];
-  logic signed [SumW-1:0] pair_re_q[4], pair_im_q[4];
-  logic signed [SumW-1:0] quad_re_q[2], quad_im_q[2];
-  logic signed [SumW-1:0] total_re, total_im;
-  logic signed [SumW-1:0] scaled_re, scaled_im;
-
-  always_ff @(posedge clk_i) begin
-    for (int t = 0; t < FirTaps; t++) begin
-      prod_re_q[t] <= ProdW'(window_re_q[t]) * ProdW'(coef_q[t]);
-      prod_im_q[t] <= ProdW'(window_im_q[t]) * ProdW'(coef_q[t]);
-    end
-    for (int p = 0; p < 4; p++) begin
-      pair_re_q[p] <= SumW'(prod_re_q[2*p]) + SumW'(prod_re_q[2*p+1]);
-      pair_im_q[p] <= SumW'(prod_im_q[2*p]) + SumW'(prod_im_q[2*p+1]);
-    end
-    for (int p = 0; p < 2; p++) begin
-      quad_re_q[p] <= pair_re_q[2*p] + pair_re_q[2*p+1];
-      quad_im_q[p] <= pair_im_q[2*p] + pair_im_q[2*p+1];
-    end
-  end
-
-  assign total_re  = quad_re_q[0] + quad_re_q[1] + SumW'(1 << (CoefFrac - 1));
-  assign total_im  = quad_im_q[0] + quad_im_q[1] + SumW'(1 << (CoefFrac - 1));
-  assign scaled_re = total_re >>> CoefFrac;
-  assign scaled_im = total_im >>> CoefFrac;
-
-  function automatic logic signed [SampleW-1:0] saturate(logic signed [SumW-1:0] value);
-    if (value > SumW'(2 ** (SampleW - 1) - 1)) begin
-      return SampleW'(2 ** (SampleW - 1) - 1);
-    end else if (value < -SumW'(2 ** (SampleW - 1))) begin
-      return SampleW'(-(2 ** (SampleW - 1)));
-    end
-    return SampleW'(value);
-  endfunction
+  iw_chest_fir #(
+      .GridW(GridValW)
+  ) u_fir (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .set_i    (set_q),
+      .push_i   (grid_push),
+      .grid_re_i(GridValW'(grid_sum_re >>> 2)),
+      .grid_im_i(GridValW'(grid_sum_im >>> 2)),
+      .load_i   (fir_load),
+      .turn_i   (turn_load),
+      .h_o      (fir_h)
+  );
 
   // stored bins, word (v + 4) / 2 read one clock before v is needed
   logic data_read, ref_read;
@@ -733,10 +669,10 @@ module iw_chest_engine
   always_ff @(posedge clk_i) begin
     if (table_we_o) begin
       ref_prev_q <= table_wdata_o;
-      ref_rr_q <= (2 * SampleW)'(table_wdata_o.re) * (2 * SampleW)'(ref_prev_q.re);
-      ref_ii_q <= (2 * SampleW)'(table_wdata_o.im) * (2 * SampleW)'(ref_prev_q.im);
-      ref_ir_q <= (2 * SampleW)'(table_wdata_o.im) * (2 * SampleW)'(ref_prev_q.re);
-      ref_ri_q <= (2 * SampleW)'(table_wdata_o.re) * (2 * SampleW)'(ref_prev_q.im);
+      ref_rr_q   <= (2 * SampleW)'(table_wdata_o.re) * (2 * SampleW)'(ref_prev_q.re);
+      ref_ii_q   <= (2 * SampleW)'(table_wdata_o.im) * (2 * SampleW)'(ref_prev_q.im);
+      ref_ir_q   <= (2 * SampleW)'(table_wdata_o.im) * (2 * SampleW)'(ref_prev_q.re);
+      ref_ri_q   <= (2 * SampleW)'(table_wdata_o.re) * (2 * SampleW)'(ref_prev_q.im);
     end
   end
 
@@ -816,8 +752,7 @@ module iw_chest_engine
       re_o.v <= out_v_q;
       re_o.pilot <= out_pilot;
       re_o.y <= bin_now;
-      re_o.h.re <= saturate(scaled_re);
-      re_o.h.im <= saturate(scaled_im);
+      re_o.h <= fir_h;
       re_o.noise_var <= noise_q;
     end
   end

@@ -2,7 +2,7 @@
 # and its decode are left unmatched so that a partition sees the state after reset, and pdr
 # runs from one zero initial state shared by both designs
 [gold]
-read_slang -DIW_NO_ASSERT -I @ROOT@/rtl @ROOT@/rtl/iw_pkg.sv @ROOT@/rtl/chest/iw_chest_tables_pkg.sv @ROOT@/rtl/chest/iw_chest_pkg.sv @ROOT@/rtl/chest/iw_chest_cordic_iter.sv @ROOT@/rtl/chest/iw_chest_cordic_pipe.sv @ROOT@/rtl/chest/iw_chest_engine.sv --top iw_chest_engine
+read_slang -DIW_NO_ASSERT -I @ROOT@/rtl @ROOT@/rtl/iw_pkg.sv @ROOT@/rtl/chest/iw_chest_tables_pkg.sv @ROOT@/rtl/chest/iw_chest_pkg.sv @ROOT@/rtl/chest/iw_chest_cordic_iter.sv @ROOT@/rtl/chest/iw_chest_cordic_pipe.sv @ROOT@/rtl/chest/iw_chest_fir.sv @ROOT@/rtl/chest/iw_chest_engine.sv --top iw_chest_engine
 prep -top iw_chest_engine
 flatten
 memory_map
@@ -10,7 +10,7 @@ async2sync
 setundef -zero -undriven -init
 
 [gate]
-read_slang -DIW_NO_ASSERT -I @ROOT@/rtl @ROOT@/rtl/iw_pkg.sv @ROOT@/rtl/chest/iw_chest_tables_pkg.sv @ROOT@/rtl/chest/iw_chest_pkg.sv @ROOT@/rtl/chest/iw_chest_cordic_iter.sv @ROOT@/rtl/chest/iw_chest_cordic_pipe.sv @GATE@ --top iw_chest_engine
+read_slang -DIW_NO_ASSERT -I @ROOT@/rtl @ROOT@/rtl/iw_pkg.sv @ROOT@/rtl/chest/iw_chest_tables_pkg.sv @ROOT@/rtl/chest/iw_chest_pkg.sv @ROOT@/rtl/chest/iw_chest_cordic_iter.sv @ROOT@/rtl/chest/iw_chest_cordic_pipe.sv @ROOT@/rtl/chest/iw_chest_fir.sv @GATE@ --top iw_chest_engine
 prep -top iw_chest_engine
 flatten
 memory_map

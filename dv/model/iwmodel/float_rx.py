@@ -38,39 +38,44 @@ def baseband(adc, center_hz, frontend="ideal"):
 
 
 # interpolation rows
-def wiener_row(offset, taps, max_delay):
-    # grid spacing 3 bins; correlation of a uniform delay profile in +-max_delay samples
+def wiener_row(offset, taps, half_width):
+    # grid spacing 3 bins; correlation of a uniform delay profile of +-half_width samples about
+    # the set's centre, which the grid has been turned by
     pos = 3.0 * np.asarray(taps, float)
 
     def corr(dv):
-        return np.sinc(2 * max_delay * dv / wf.FFT_N)
+        return np.sinc(2 * half_width * dv / wf.FFT_N)
 
     r_pp = corr(pos[:, None] - pos[None, :]) + 1e-3 * np.eye(len(pos))
     r_p = corr(pos - offset)
     return np.linalg.solve(r_pp, r_p)
 
 
-INTERP_SETS = {0: (2, None), 1: (4, 32), 2: (8, 64), 3: (8, 112)}
+# taps, centre and half-width of the delay range in samples; set 0 is linear
+INTERP_SETS = {0: (2, 16, None), 1: (12, 20, 20), 2: (12, 32, 32), 3: (12, 64, 64)}
+FIR_WINDOW = (-5, 6)
 
 
 def interp_matrix(interp_set):
     """Maps the 256 grid values to the 769 bins v."""
-    n_taps, max_delay = INTERP_SETS[interp_set]
-    mat = np.zeros((wf.NUM_V, 256))
+    n_taps, centre, half_width = INTERP_SETS[interp_set]
+    mat = np.zeros((wf.NUM_V, 256), complex)
     for v in range(wf.NUM_V):
         g0 = (v - 1) // 3
-        d = v - 1 - 3 * g0
-        lo = g0 - (n_taps // 2 - 1)
-        lo = min(max(lo, 0), 256 - n_taps)
-        taps = np.arange(lo, lo + n_taps)
         offset = (v - 1) / 3.0
-        if max_delay is None:
-            x0 = taps[0]
+        window = np.arange(max(g0 + FIR_WINDOW[0], 0), min(g0 + FIR_WINDOW[1], 255) + 1)
+        if half_width is None:
+            x0 = min(max(g0, window[0]), window[-1] - 1)
             frac = offset - x0
-            mat[v, x0] = 1 - frac
-            mat[v, x0 + 1] = frac
+            taps = np.array([x0, x0 + 1])
+            row = np.array([1 - frac, frac])
         else:
-            mat[v, taps] = wiener_row(3 * (offset - taps[0]), taps - taps[0], max_delay)
+            order = np.argsort(np.abs(window - offset), kind="stable")
+            taps = np.sort(window[order[:n_taps]])
+            row = wiener_row(3 * (offset - taps[0]), taps - taps[0], half_width)
+        # the grid is turned by the centre delay before the row and the estimate turned back
+        turn = np.exp(2j * np.pi * centre * (GRID_K[taps] - (v - wf.DC)) / wf.FFT_N)
+        mat[v, taps] = row * turn
     return mat
 
 
