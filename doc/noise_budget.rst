@@ -17,11 +17,11 @@ Total
 
 The specification's EVM target is -38 dB without channel noise. The
 double-precision receiver model (dv/model/iwmodel/float_rx.py), which runs
-the same algorithm with unquantized arithmetic, reaches -47.7 dB on a flat
+the same algorithm with unquantized arithmetic, reaches -51.4 dB on a flat
 channel with interpolation set 1 (``make test-model``). That error comes from
 the channel estimator itself (time and frequency interpolation and the edge
-rows) and is not a budget item. It leaves -38.5 dB for the implementation.
-The stages are allocated about -42 dB together, so 3.5 dB remains as
+rows) and is not a budget item. It leaves -38.2 dB for the implementation.
+The stages are allocated about -42 dB together, so 3.8 dB remains as
 margin.
 
 The budget is evaluated at -30 dBFS per carrier, the lowest carrier level in

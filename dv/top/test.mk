@@ -25,7 +25,7 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-offsets test-top-offsets-fractional test-top-sco test-top-slip-on-r \
   test-top-sco-floor test-top-sco-100 \
   test-top-64-frames test-top-random test-top-restart-clock test-top-cfg-err \
-  test-top-r-back-to-back test-top-fe-corners test-top-residual
+  test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-interp-sets
 
 .PHONY: top-sim test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-64-frames \
   test-top-random-stall \
@@ -33,7 +33,7 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-offsets test-top-offsets-fractional test-top-sco test-top-slip-on-r \
   test-top-sco-floor test-top-sco-100 test-top-sco-long \
   test-top-random test-top-random-more test-top-restart-clock test-top-cfg-err \
-  test-top-r-back-to-back test-top-fe-corners test-top-residual
+  test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-interp-sets
 
 top-sim: $(TOP_SIM)
 
@@ -75,6 +75,10 @@ test-top-sco: $(TOP_SIM) pyenv
 
 test-top-slip-on-r: $(TOP_SIM) pyenv
 	$(TOP_RUN) slip-on-r top_slip_on_r stream yes
+
+# the four interpolation sets on flat channels against the noiseless target
+test-top-interp-sets: $(TOP_SIM) pyenv
+	$(TOP_RUN) interp-sets top_interp_sets stream yes
 
 # the sampling-offset cases judged against the receiver with exact timing and channel
 test-top-sco-floor: $(TOP_SIM) pyenv
