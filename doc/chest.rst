@@ -350,7 +350,9 @@ Frequency interpolation
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Delays are counted from the start of the transform window, so a single-ray
-channel lies at 16 samples, the window advance. Each set s has a centre delay
+channel lies at 16 samples, the window advance. The timing places the first
+path there, so the sets below cover echoes up to 24, 48 and 112 samples after
+the first path. Each set s has a centre delay
 c_s. The grid is turned by the centre before the filter and the estimate is
 turned back after it, so a row only has to pass delays within plus or minus
 its half-width. For output bin v let g0 = floor((v - 1) / 3),

@@ -282,7 +282,9 @@ sign-extended to 32 bits.
      - INTERP
      - RW
      - 0
-     - [1:0] SET, frequency interpolation coefficient set, shadow
+     - [1:0] SET, frequency interpolation coefficient set, shadow: 0
+       linear, 1 for echoes up to 24 samples after the first path, 2 up to
+       48 and 3 up to 112 (channel estimator chapter)
    * - 0x18
      - APPLY
      - W1P
