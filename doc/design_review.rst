@@ -230,6 +230,16 @@ the last column says otherwise.
        rounded to whole samples.
      - ``make test-chest-wrap`` (fails on the old form with a worst error of
        32,767, passes with 3 units of 2^-16 turn)
+   * - DR18
+     - At ±50 ppm the four-tap rows of set 1 (noise gain 0.57) lost 1.5 dB
+       against the receiver with exact timing and channel, above the
+       1 dB margin.
+     - medium
+     - Twelve-tap rows designed about each set's centre delay, with the grid
+       turned before the filter and the estimate turned back after it (set
+       1 noise gain 0.22). Reviewed again (H rows below).
+     - ``make test-top-sco-floor``, ``make test-top-interp-sets`` and
+       ``make test-chest-flat``
 
 Review of the changes
 ---------------------
@@ -479,3 +489,82 @@ and the RTL.
      - The status table now says it is low while the carrier is disabled,
        as the front-end planner gives it.
      - read in the front-end chapter
+
+Fourth review: frequency interpolation about a centre delay
+-----------------------------------------------------------
+
+The frequency interpolation changed to twelve-tap rows designed about a
+centre delay per set (DR18). One reviewer read only the requirements and a
+description of the changed rule. Each finding was then checked against the
+specification and the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - H1
+     - The set ranges were stated from the window start, which includes the
+       16-sample advance, so a user choosing a set by echo delay picks one
+       that does not cover the echo, and the sharper rows then fail badly
+       (-13 dB for set 1 with an echo at 64 samples).
+     - high
+     - The interface and channel estimator chapters now state each set by
+       the echo delay after the first path (24, 48 and 112 samples).
+     - no two-ray case at the range ends (known issues)
+   * - H2
+     - The 1 dB margin at ±50 ppm is shown for set 1 only. The noise gains
+       predict about 1 dB for set 2, 1.5 dB for set 3 and 2 dB for set 0.
+     - medium
+     - None. Listed in the known issues.
+     - ``make test-top-sco-floor`` (set 1)
+   * - H3
+     - No noiseless case puts a ray near the end of a set's range, where the
+       Wiener bias rises steeply.
+     - medium
+     - None. Listed in the known issues.
+     - none
+   * - H4
+     - A set change between the grid's turn and the turn back would mix
+       two centres.
+     - medium
+     - None needed. INTERP is a shadow register and reaches the carrier
+       only by an apply, which restarts it.
+     - read in the interface chapter
+   * - H5
+     - The turn could saturate an estimate near full scale.
+     - medium
+     - None needed for the sum, which keeps two guard bits. The turned-back
+       estimate saturates at 16 bits, and no case drives the channel near
+       that level.
+     - none
+   * - H6
+     - The turn and the turn back must use the same subcarrier index, or
+       set 1 negates every estimate.
+     - low
+     - None needed. Both use k, and set 1 meets the noiseless target over
+       the whole band.
+     - ``make test-top-interp-sets``
+   * - H7
+     - A noise or phase estimate that compared turned grid values with
+       unturned pilots would see a phase ramp.
+     - low
+     - None needed. The noise variance and the common phase come from the
+       continual-pilot bins, which are not turned.
+     - read in the channel estimator chapter
+   * - H8
+     - A window step inside a pilot cycle mixes phase ramps unless the
+       step is part of the tracked offset.
+     - low
+     - None needed. The tracked offset includes window steps (F1).
+     - ``make test-top-window-step``
+   * - H9
+     - The nine added clocks could misalign tags and bins at the equalizer.
+     - low
+     - None needed. Tags travel with each RE, and the top-level checker
+       checks every tag.
+     - every top-level test
