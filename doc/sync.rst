@@ -184,9 +184,9 @@ error. The first data symbol keeps 8 samples of extra lead because the
 detection can be late by more than its bias. The directed unit test places R
 from 17 to 44 samples before its useful part, so D0 lies 1 to 28 samples
 before its useful part, clear of the next symbol and inside the range where
-interpolation set 1 reaches -41 dB or better on a flat channel (-49.1 dB at
-16 samples, -47.4 dB at 24, -41.6 dB at 28, -36.8 dB at 32, from
-scripts/gen_chest_tables.py).
+interpolation set 1 reaches -41 dB or better on a flat channel (-41.1 dB at
+1 sample, -51.5 dB at 16 and at 24, -52.8 dB at 28, -45.9 dB at 32 and
+-36.9 dB at 40, from scripts/gen_chest_tables.py).
 
 Fractional offset
 ~~~~~~~~~~~~~~~~~
