@@ -117,9 +117,10 @@ divider on normalized values:
 E_new is the energy of the newer 512 samples of E and E_old = E - E_new. When
 S follows silence, the older half holds less energy than the newer one while
 the plateau builds up, and the normalized metric would cross the threshold
-earlier than after data and pull the plateau center about 33 samples early.
-The balance condition makes the leading edge start where it starts after
-data, and it never binds when the two halves carry signal of equal power.
+about 66 samples earlier than after data. The balance condition makes the
+leading edge, and with it the first sample of the smoothed power, start
+where it starts after data, and it never binds when the two halves carry
+signal of equal power.
 
 A value of 0x6000 (t = 0.375) is recommended. Noise alone gives |P| / (E/2)
 near 0.044, and S at 3 dB SNR gives about 0.6 on the plateau.
@@ -128,31 +129,72 @@ Plateau rule
 ~~~~~~~~~~~~
 
 S has a 129-sample plateau followed and preceded by 512-sample slopes, so a
-run of eligible samples is formed and its center is taken. Each carrier keeps
-one run:
+run of eligible samples is formed and the plateau center is found inside it.
+Each carrier keeps one run:
 
 - An eligible sample while no run is open opens a run with first = last = n.
 - An eligible sample in an open run sets last = n.
 - A run closes at the 64th consecutive sample that is not eligible. It is a
-  detection if last - first >= 63. Its center is
-  mid = first + ((last - first) >> 1).
+  detection if last - first >= 63 and the peak defined below lies no more
+  than 727 samples before the closing sample. The estimated plateau center
+  is c = peak - 72.
 - A run is abandoned without a detection when n - first reaches 1,535. A
   constant tone would otherwise hold a run open forever.
 - A run gives a detection only if the 64 samples before its first sample
   were counted after the hold-off and none of them was eligible. A run that
   opens earlier is followed to its close as usual but gives no detection.
 
-The last rule keeps a plateau that the hold-off cut from being taken as
-whole. A run that opens at n = 1,023 has lost its start, and at 3 dB SNR the
-metric of a plateau whose leading slope straddles the hold-off often crosses
-the threshold only a few samples after it. Such a run looks whole, but the
-noise that kept its first samples below the threshold is not balanced at its
-trailing edge, and its center lies late by half the part of the plateau that
-was cut (33 to 63 samples in the directed case, more for a longer cut). A run
-that opens after 64 quiet samples is one that would also have opened if the
-carrier had been running. A window that late makes R look like a shifted
-Zadoff-Chu sequence, and the integer offset search would pass a wrong shift.
-The carrier is detected on the next S instead. Every run after the first
+The peak is found on the correlation power smoothed by a first-order filter
+over the samples of the run. With Q = |P[first]|^2 at the first sample and
+
+.. math::
+
+   Q[n] = Q[n-1] + \frac{|P[n]|^2 - Q[n-1]}{64}
+
+for every later sample of the run up to the one before the closing sample,
+eligible or not, the peak is the first sample at which Q is largest. For a
+noiseless plateau between slopes of equal power, Q peaks 71 to 73 samples
+after the plateau center, and the lag of 72 places c on the center. At 3 dB
+SNR the lag is the same on average.
+
+The middle of the run, first + ((last - first) >> 1), is not used as the
+center, because its two ends are threshold crossings on the slopes, where
+the sum P holds the most terms that do not belong to S. After silence those
+terms are zero, but after data the leading edge crosses where the random
+product of the data with the first half of S happens to leave it, with a
+spread of 16 samples noiseless. The trailing edge follows S with R, whose
+product with S is the same in every frame and delays the crossing by 16
+samples. The middle of the run after data is therefore 12 samples late on
+average and up to 31 samples late noiseless, and up to 54 samples late at
+3 dB SNR (the model of ``make test-model-detect``, run with its option
+--centre middle). Near the
+plateau the foreign terms are few, and the smoothed peak does not depend on
+the data before S.
+
+In the RTL, |P|^2 is formed from P' of each sample and scaled by 4^(k - k_0),
+where k_0 is the shift k of the run's first sample, so that a change of k
+inside the run does not step Q. A difference k - k_0 outside -2 to +2 is
+taken as the nearest end. Q is held in 32 bits without fraction, the
+quantity filtered is |P'|^2 4^(k - k_0) / 64, and every step
+(|P'|^2 4^(k - k_0) / 64 - Q) >>> 6 is rounded toward minus infinity. Q and
+the peak are updated in a stage after the run logic, which is safe because
+two samples of one carrier are at least four clocks apart. The bound of 727
+samples keeps the age of a detection, n - c, below 800 samples.
+
+The rule on quiet samples keeps a plateau that the hold-off cut from being
+taken as whole. A run that opens at n = 1,023 has lost its start, and at
+3 dB SNR the metric of a plateau whose leading slope straddles the hold-off
+often crosses the threshold only a few samples after it. Such a run looks
+whole, but the noise that kept its first samples below the threshold is not
+balanced at its trailing edge, and the middle of the run lies late by half
+the part of the plateau that was cut (33 to 63 samples in the directed
+case, more for a longer cut). The smoothed peak of such a run is less
+affected, because Q starts from a sum that is already on the slope, but it
+is not where the peak of a whole run would be either. A run that opens
+after 64 quiet samples is one that would also have opened if the carrier
+had been running. A window that late makes R look like a shifted Zadoff-Chu
+sequence, and the integer offset search would pass a wrong shift. The
+carrier is detected on the next S instead. Every run after the first
 follows at least 64 samples that were not eligible, because that is how the
 run before it closed, so the rule binds only after a restart and after an
 abandoned run.
@@ -172,21 +214,35 @@ Timing point
 ~~~~~~~~~~~~
 
 The plateau center lies 959 samples after the first useful sample of S. The
-detector places the framer 24 samples earlier than that estimate, because the
-center estimate is biased late by about 8 samples at high SNR and 16 samples
-at 3 dB. The framer therefore takes sample mid + 41 as the first sample of the
-R period, and R's window starts 40 samples before R's useful part. The timing
-loop enters 16 of the extra 24 samples as a known correction at R, so the
-period before the first data symbol is 1,168 samples and D0's window starts
-24 samples before its useful part, as far as the detection can tell. R's own
-measurement arrives two to four symbols later and removes the rest of the
-error. The first data symbol keeps 8 samples of extra lead because the
-detection can be late by more than its bias. The directed unit test places R
-from 17 to 44 samples before its useful part, so D0 lies 1 to 28 samples
-before its useful part, clear of the next symbol and inside the range where
-interpolation set 1 reaches -41 dB or better on a flat channel (-49.1 dB at
-16 samples, -47.4 dB at 24, -41.6 dB at 28, -36.8 dB at 32, from
-scripts/gen_chest_tables.py).
+detector places the framer 24 samples earlier than the estimate c, because
+c spreads by about 9 samples (one standard deviation) at 3 dB SNR, and the
+windows of R and of the data symbols that precede R's measurement must stay
+clear of the next symbol. The framer therefore takes sample c + 41 as the
+first sample of the R period, and R's window starts 40 samples before R's
+useful part. The timing loop enters 16 of the extra 24 samples as a known
+correction at R, so the period before the first data symbol is 1,168
+samples and D0's window starts 24 samples before its useful part, as far as
+the detection can tell. R's own measurement arrives two to four symbols
+later and removes the rest of the error, including the 8 samples of lead
+that the first data symbols keep.
+
+The double-precision model of the rule (``make test-model-detect``) gives
+the following lateness of c, where a positive value shortens the lead of R
+and of D0 by as many samples. Noiseless, c is 1 sample early after data and
+after silence. At 3 dB SNR on a flat channel, over 200 trials each, c is
+0.9 samples early on average after data, with 99 % of the trials no more
+than 28 samples late and 5 trials 25 to 30 samples late. After silence the
+mean is 0.8 samples early and 1 trial of 200 is 27 samples late. A trial
+more than 24 samples late starts D0's window up to 6 samples into its
+useful part, until R's measurement moves it. The earliest trials are 55 and
+58 samples early, which leaves R's window 95 to 98 samples before its
+useful part.
+
+The directed unit test places R from 38 to 41 samples before its useful
+part, so D0 lies 22 to 25 samples before its useful part, clear of the next
+symbol and inside the range where interpolation set 1 reaches -41 dB or
+better on a flat channel (-49.1 dB at 16 samples, -47.4 dB at 24, -41.6 dB
+at 28, -36.8 dB at 32, from scripts/gen_chest_tables.py).
 
 Fractional offset
 ~~~~~~~~~~~~~~~~~
@@ -197,7 +253,7 @@ variable shift in the first and the additions in the second, so theta is
 ready 34 clocks after the CORDIC takes a request. Requests of several
 carriers are taken in turn, which delays the last of four by at most 105
 clocks more. A detection places the framer at position age + 87, and the age
-of a closing run is below 800 samples, so more than 260 samples (1,040
+n - c of a detection is below 800 samples, so more than 260 samples (1,040
 clocks) remain before R's period starts. theta is in units of 2^-16 turn,
 and the fractional offset is theta / 32,768 subcarrier spacings, unambiguous
 from -1 to +1. It appears as status frac_offset. The derotator word is
@@ -311,7 +367,7 @@ Checks in track
 ~~~~~~~~~~~~~~~
 
 S check. While the framer is in the S period of frame 1 or later, a run that
-closes as a detection at sample n with age a = n - mid passes the check when
+closes as a detection at sample n with age a = n - c passes the check when
 abs(p - 63 - a) <= 96, where p is the framer position of sample n - 1,024.
 The check fails when no run passed by p = 1,135. A pass pulses
 frame_detected.
@@ -593,13 +649,13 @@ part, the integer offset check passes and the total offset
      - 4.69 dB minimum
    * - a first S whose leading slope straddles the end of the hold-off at
        3 dB SNR, on four carriers whose first run opens 1 to 63 samples
-       after the hold-off with its center 32 or more samples late; no
+       after the hold-off with its middle 32 or more samples late; no
        detection from that run, and the next S detected with R's window
        within 4 samples of a double-precision model of the metric and the
        plateau rule
      - ``make test-sync-cut-plateau``
-     - 4 of 4 carriers, centers of the cut runs 33 to 63 samples late, R's
-       window within 1 sample of the model
+     - 4 of 4 carriers, middles of the cut runs 33 to 63 samples late, R's
+       window at the model's sample
    * - a restart of each carrier in the clock in which the first sample of
        its data symbol D1, D2 or D3 reaches the output; data_start in that
        clock, no sample on sym_o, no later data_start of the old epoch, and a

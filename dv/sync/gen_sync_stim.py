@@ -91,8 +91,10 @@ def carrier_signal(seed, samples, cfo, snr_db, frames, n_data, two_ray, pre=None
 def detector_runs(x, threshold, holdoff=True):
     """Plateau runs of the synchronization chapter in double precision.
 
-    Samples before x[0] count as zero. Returns (first, last) of every run that
-    closes with last - first >= 63, without the rule on quiet samples.
+    Samples before x[0] count as zero. Returns (first, last, peak) of every run
+    that closes with last - first >= 63, without the rule on quiet samples. The
+    peak is the first sample of the largest |P|^2 smoothed by 1/64 over the
+    samples from first to last + 63.
     """
     r = x / 16.0
     count = len(r)
@@ -111,30 +113,45 @@ def detector_runs(x, threshold, holdoff=True):
     eligible = ((np.abs(p) >= threshold * e / 2) & (e >= 65536) & (8 * (e - e_new) >= 3 * e_new))
     if holdoff:
         eligible[:1023] = False
+    power = np.abs(p) ** 2
+
+    def peak(first, last):
+        smooth = best = power[first]
+        found = first
+        for n in range(first + 1, min(last + 64, count)):
+            smooth += (power[n] - smooth) / 64
+            if smooth > best:
+                best, found = smooth, n
+        return found
+
     runs = []
     first = last = None
     for n in np.nonzero(eligible)[0]:
         if first is not None and n - last >= 64:
             if last - first >= 63:
-                runs.append((first, last))
+                runs.append((first, last, peak(first, last)))
             first = None
         if first is None:
             first = n
         last = n
     if first is not None and last - first >= 63:
-        runs.append((first, last))
+        runs.append((first, last, peak(first, last)))
     return runs
 
 
-def center(run):
+def middle(run):
     return run[0] + ((run[1] - run[0]) >> 1)
+
+
+def center(run):
+    return run[2] - 72
 
 
 def cut_carriers(seed, count, samples, n_data):
     """Carriers at 3 dB whose first S rises across the end of the hold-off.
 
     For each chosen carrier the first run after the hold-off opens 1 to 63
-    samples after n = 1,023, so it looks whole, and its center lies at least
+    samples after n = 1,023, so it looks whole, and the middle of the run lies at least
     32 samples after the center of the plateau. Such a run gives no
     detection, and the expected one is the run of the next S.
     """
@@ -153,7 +170,7 @@ def cut_carriers(seed, count, samples, n_data):
         runs = detector_runs(x, threshold)
         if not runs or not 1023 < runs[0][0] < 1023 + 64:
             continue
-        late = center(runs[0]) - (pre + 1087)
+        late = middle(runs[0]) - (pre + 1087)
         second = [run for run in runs if abs(center(run) - (pre + frame + 1087)) < 256]
         if late < 32 or len(second) != 1:
             continue
@@ -236,7 +253,7 @@ def main():
                     snr, frames, n_data, ray, limit, withhold = 3.0, 1, 4, False, 3, -1
                     expect.write(f"{index} {c} {r_start} {late} {cut_first}\n")
                     print(f"cut plateau: trial {index} carrier {c} seed {seed} S at {pre}, "
-                          f"first eligible sample {cut_first}, center {late} samples late, "
+                          f"first eligible sample {cut_first}, middle {late} samples late, "
                           f"expected R window at {r_start}")
                 else:
                     seed, cfo, snr, frames, n_data, ray, limit, withhold = entry

@@ -97,7 +97,11 @@ module iw_sync_corr_miter
       `IW_PROVE(run_same_p,
                 (u_a.run_open_q[c] == u_b.run_open_q[c]) && (u_a.run_len_q[c] == u_b.run_len_q[c])
                 && (u_a.run_last_q[c] == u_b.run_last_q[c]) && (u_a.quiet_q[c] == u_b.quiet_q[c])
-                && (u_a.run_re_q[c] == u_b.run_re_q[c]) && (u_a.run_im_q[c] == u_b.run_im_q[c]))
+                && (u_a.run_re_q[c] == u_b.run_re_q[c]) && (u_a.run_im_q[c] == u_b.run_im_q[c])
+                && (u_a.run_shift_q[c] == u_b.run_shift_q[c]))
+      `IW_PROVE(peak_same_p,
+                (u_a.smooth_q[c] == u_b.smooth_q[c]) && (u_a.peak_value_q[c] == u_b.peak_value_q[c])
+                && (u_a.peak_pos_q[c] == u_b.peak_pos_q[c]))
       `IW_PROVE(ram_read_same_p, u_a.ram_rdata[c] == u_b.ram_rdata[c])
       for (genvar w = 0; w < FftN; w++) begin : g_word
         `IW_PROVE(ram_same_p, u_a.g_delay[c].u_delay.mem_q[w] == u_b.g_delay[c].u_delay.mem_q[w])

@@ -275,7 +275,7 @@ module iw_sync_corr
   logic [EnergyW-1:0] e_old;
   logic balanced;
   logic s8_balanced_q, s9_balanced_q, s10_balanced_q, s11_balanced_q;
-  logic [4:0] s8_shift_q;
+  logic [4:0] s8_shift_q, s9_shift_q, s10_shift_q, s11_shift_q;
   logic s8_enough_q, s9_enough_q, s10_enough_q;
   logic signed [NormW-1:0] s9_p_re_q, s9_p_im_q, s10_p_re_q, s10_p_im_q, s11_p_re_q, s11_p_im_q;
   logic [15:0] s9_e_q;
@@ -338,12 +338,14 @@ module iw_sync_corr
     s8_shift_q <= bit_len_wide > 6'd16 ? 5'(bit_len_wide - 6'd16) : '0;
 
     s9_enough_q <= s8_enough_q;
+    s9_shift_q <= s8_shift_q;
     s9_p_re_q <= NormW'(s8_p_re_q >>> s8_shift_q);
     s9_p_im_q <= NormW'(s8_p_im_q >>> s8_shift_q);
     s9_e_q <= 16'(s8_e_q >> s8_shift_q);
     s9_threshold_q <= threshold_sel;
 
     s10_enough_q <= s9_enough_q;
+    s10_shift_q <= s9_shift_q;
     s10_p_re_q <= s9_p_re_q;
     s10_p_im_q <= s9_p_im_q;
     s10_sq_re_q <= (2 * NormW)'(s9_p_re_q * s9_p_re_q);
@@ -351,6 +353,7 @@ module iw_sync_corr
     s10_scaled_q <= 16'((32'(s9_e_q) * 32'(s9_threshold_q)) >> 16);
 
     s11_enough_q <= s10_enough_q;
+    s11_shift_q <= s10_shift_q;
     s11_p_re_q <= s10_p_re_q;
     s11_p_im_q <= s10_p_im_q;
     s11_lhs_q <= ((2 * NormW + 2)'(s10_sq_re_q) + (2 * NormW + 2)'(s10_sq_im_q)) << 2;
@@ -362,10 +365,16 @@ module iw_sync_corr
       (s11_lhs_q >= (2 * NormW + 2)'(s11_rhs_q));
 
   // plateau runs
+  typedef logic [SmoothW-1:0] smooth_t;
+  typedef logic signed [SmoothW:0] smooth_diff_t;
+
+  smooth_t smooth_q[NumCarriers], peak_value_q[NumCarriers];
   logic run_open_q[NumCarriers];
   logic run_cut_q [NumCarriers];
   logic [RunW-1:0] run_len_q[NumCarriers], run_last_q[NumCarriers];
   logic [6:0] quiet_q[NumCarriers];
+  logic [RunW-1:0] peak_pos_q[NumCarriers];
+  logic [4:0] run_shift_q[NumCarriers];
   run_acc_t run_re_q[NumCarriers], run_im_q[NumCarriers];
   logic s11_live;
   logic s11_armed;
@@ -373,6 +382,8 @@ module iw_sync_corr
   logic [RunW-1:0] next_len;
   logic [6:0] next_quiet;
   logic close_run, abandon_run;
+  logic open_run, follow_run;
+  logic [RunW-1:0] peak_age;
 
   assign s11_live = s11_q.valid && (s11_q.epoch == epoch_i[s11_q.carrier]) &&
       !restart_q[s11_q.carrier];
@@ -383,6 +394,9 @@ module iw_sync_corr
       quiet_q[rc];
   assign close_run = run_open_q[rc] && !s11_eligible && (next_quiet == 7'(RunGap));
   assign abandon_run = run_open_q[rc] && !close_run && (next_len == RunW'(RunMax));
+  assign open_run = s11_live && !run_open_q[rc] && s11_eligible;
+  assign follow_run = s11_live && run_open_q[rc] && !close_run && !abandon_run;
+  assign peak_age = next_len - peak_pos_q[rc];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -394,6 +408,7 @@ module iw_sync_corr
         quiet_q[c]    <= '0;
         run_re_q[c]   <= '0;
         run_im_q[c]   <= '0;
+        run_shift_q[c] <= '0;
       end
       row_o <= '0;
     end else begin
@@ -405,10 +420,10 @@ module iw_sync_corr
       end
       row_o.valid <= s11_live;
       row_o.detect  <= s11_live && close_run && !run_cut_q[rc] &&
-          (run_last_q[rc] >= RunW'(RunMinLast));
+          (run_last_q[rc] >= RunW'(RunMinLast)) && (peak_age <= RunW'(PeakAgeMax));
       row_o.carrier <= s11_q.carrier;
       row_o.epoch <= s11_q.epoch;
-      row_o.age <= next_len - (run_last_q[rc] >> 1);
+      row_o.age <= peak_age + RunW'(PeakLag);
       row_o.acc_re <= run_re_q[rc];
       row_o.acc_im <= run_im_q[rc];
       row_o.data <= s11_q.old;
@@ -423,11 +438,12 @@ module iw_sync_corr
             // A run that opens before 64 quiet samples have passed may have lost its start to the
             // hold-off, even when the metric crossed a few samples after it, so it gives no center.
             run_open_q[rc] <= 1'b1;
-            run_cut_q[rc]  <= quiet_q[rc] != 7'(RunGap);
-            run_len_q[rc]  <= '0;
+            run_cut_q[rc] <= quiet_q[rc] != 7'(RunGap);
+            run_len_q[rc] <= '0;
             run_last_q[rc] <= '0;
-            run_re_q[rc]   <= RunAccW'(s11_p_re_q);
-            run_im_q[rc]   <= RunAccW'(s11_p_im_q);
+            run_re_q[rc] <= RunAccW'(s11_p_re_q);
+            run_im_q[rc] <= RunAccW'(s11_p_im_q);
+            run_shift_q[rc] <= s11_shift_q;
           end
         end else if (close_run || abandon_run) begin
           run_open_q[rc] <= 1'b0;
@@ -443,6 +459,74 @@ module iw_sync_corr
     end
   end
 
+  // smoothed power of the run
+  logic [2*NormW-1:0] power;
+  logic signed [5:0] shift_diff;
+  smooth_t power_run;
+  logic s12_valid_q, s12_open_q;
+  carrier_t s12_carrier_q;
+  logic [RunW-1:0] s12_pos_q;
+  smooth_t s12_power_q;
+  smooth_diff_t s12_step_q;
+  smooth_t smooth_next;
+
+  // The power is taken at the shift of the run's first sample, so that a change of the
+  // normalization inside the run does not step the smoothed value.
+  assign power = (2 * NormW)'(s11_lhs_q >> 2);
+  assign shift_diff = open_run ? '0 : 6'(s11_shift_q) - 6'(run_shift_q[rc]);
+
+  always_comb begin
+    if (shift_diff <= -6'sd2) begin
+      power_run = SmoothW'(power >> 10);
+    end else if (shift_diff == -6'sd1) begin
+      power_run = SmoothW'(power >> 8);
+    end else if (shift_diff == 6'sd0) begin
+      power_run = SmoothW'(power >> 6);
+    end else if (shift_diff == 6'sd1) begin
+      power_run = SmoothW'(power >> 4);
+    end else begin
+      power_run = SmoothW'(power >> 2);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s12_valid_q   <= 1'b0;
+      s12_open_q    <= 1'b0;
+      s12_carrier_q <= '0;
+      s12_pos_q     <= '0;
+      s12_power_q   <= '0;
+      s12_step_q    <= '0;
+    end else begin
+      s12_valid_q   <= open_run || follow_run;
+      s12_open_q    <= open_run;
+      s12_carrier_q <= rc;
+      s12_pos_q     <= open_run ? '0 : next_len;
+      s12_power_q   <= power_run;
+      s12_step_q    <= ($signed({1'b0, power_run}) - $signed({1'b0, smooth_q[rc]})) >>> SmoothShift;
+    end
+  end
+
+  assign smooth_next = s12_open_q ? s12_power_q : smooth_q[s12_carrier_q] + SmoothW'(s12_step_q);
+
+  // the first sample of the largest smoothed power is the peak
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumCarriers; c++) begin
+        smooth_q[c]     <= '0;
+        peak_value_q[c] <= '0;
+        peak_pos_q[c]   <= '0;
+      end
+    end else if (s12_valid_q) begin
+      smooth_q[s12_carrier_q] <= smooth_next;
+      if (s12_open_q || (smooth_next > peak_value_q[s12_carrier_q])) begin
+        peak_value_q[s12_carrier_q] <= smooth_next;
+        peak_pos_q[s12_carrier_q]   <= s12_pos_q;
+      end
+    end
+  end
+
+  `IW_ASSERT(smooth_spacing_a, !(s12_valid_q && s11_q.valid && (s11_q.carrier == s12_carrier_q)))
   `IW_ASSERT(ram_one_access_a, !(s1_q.valid && s2_q.valid && (s1_q.carrier == s2_q.carrier)))
   `IW_ASSERT(ram_no_clash_a, !(s1_q.valid && s3_q.valid && (s1_q.carrier == s3_q.carrier)))
   `IW_ASSERT(

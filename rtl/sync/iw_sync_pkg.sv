@@ -15,6 +15,10 @@ package iw_sync_pkg;
   localparam int unsigned RunGap = 64;
   localparam int unsigned RunMinLast = 63;
   localparam int unsigned RunMax = 1535;
+  localparam int unsigned SmoothW = 32;
+  localparam int unsigned SmoothShift = 6;
+  localparam int unsigned PeakLag = 72;
+  localparam int unsigned PeakAgeMax = 727;
 
   // framer
   localparam int unsigned PosW = 12;

@@ -17,6 +17,9 @@ RUN_CLOSE = 64
 RUN_MIN = 63
 RUN_ABANDON = 1535
 CENTRE_TO_USEFUL = 959
+SMOOTH = 1 / 64
+PEAK_LAG = 72
+PEAK_AGE_MAX = 727
 THRESHOLD = 0x6000 / 65536
 
 # a centre later than this lets the first data symbol's window overlap the next symbol
@@ -36,11 +39,24 @@ def sums(r):
     return p, e, e_new
 
 
-def detect(r, restart=0, threshold=THRESHOLD, floor=None):
+def smoothed_peak(p, first, close):
+    """Peak of |P|^2 smoothed by a first-order filter over the run's samples first to close - 1."""
+    power = np.abs(p[first:close]) ** 2
+    smooth = best = power[0]
+    peak = first
+    for offset in range(1, len(power)):
+        smooth += (power[offset] - smooth) * SMOOTH
+        if smooth > best:
+            best, peak = smooth, first + offset
+    return peak
+
+
+def detect(r, restart=0, threshold=THRESHOLD, floor=None, centre="peak"):
     """First detection after the carrier's restart at sample restart.
 
     Returns the estimated first useful sample of S and the fractional offset in spacings, or
-    None. Samples before the restart count as zero.
+    None. Samples before the restart count as zero. centre="middle" takes the middle of the
+    run instead of the smoothed peak, as the rule did before.
     """
     r = np.where(np.arange(len(r)) < restart, 0, r)
     p, e, e_new = sums(r)
@@ -49,32 +65,40 @@ def detect(r, restart=0, threshold=THRESHOLD, floor=None):
     e_old = e - e_new
     eligible = (np.abs(p) >= threshold * e / 2) & (e >= floor) & (8 * e_old >= 3 * e_new)
     eligible[:restart + HOLD_OFF] = False
+    # quiet counts the samples since the last eligible one or the hold-off, up to RUN_CLOSE
     first = last = None
-    idle = 0
+    quiet = 0
     total = 0j
     for n in range(restart + HOLD_OFF, len(r)):
         if eligible[n]:
-            if first is None:
-                first, total = n, 0j
-            last = n
-            idle = 0
-            total += p[n] / max(e[n], 1e-30)
-            continue
+            quiet_next = 0
+        else:
+            quiet_next = quiet + 1 if first is not None else min(quiet + 1, RUN_CLOSE)
         if first is None:
-            continue
-        idle += 1
-        if n - first >= RUN_ABANDON:
+            if eligible[n]:
+                # a run without RUN_CLOSE quiet samples ahead may have lost its start to the hold-off
+                first = last = n
+                cut = quiet != RUN_CLOSE
+                total = p[n] / max(e[n], 1e-30)
+        elif not eligible[n] and quiet_next == RUN_CLOSE:
+            if last - first >= RUN_MIN and not cut:
+                if centre == "middle":
+                    mid = first + ((last - first) >> 1)
+                    return mid - CENTRE_TO_USEFUL, np.angle(total) / np.pi
+                peak = smoothed_peak(p, first, n)
+                if n - peak <= PEAK_AGE_MAX:
+                    return peak - PEAK_LAG - CENTRE_TO_USEFUL, np.angle(total) / np.pi
             first = None
-        elif idle == RUN_CLOSE:
-            # a run opened by the hold-off has a cut start and a late centre
-            if last - first >= RUN_MIN and first != restart + HOLD_OFF:
-                mid = first + ((last - first) >> 1)
-                return mid - CENTRE_TO_USEFUL, np.angle(total) / np.pi
+        elif n - first == RUN_ABANDON:
             first = None
+        elif eligible[n]:
+            last = n
+            total += p[n] / max(e[n], 1e-30)
+        quiet = quiet_next
     return None
 
 
-def data_trial(seed):
+def data_trial(seed, centre="peak"):
     """Lateness of the detection of frame 2's S after a restart in frame 1, noiseless.
 
     The frames are those that the vector generator draws for carrier 0 of a case with this
@@ -83,11 +107,11 @@ def data_trial(seed):
     rng = np.random.default_rng([seed, 0, 0, 0])
     bb, _, _ = wf.build_frames(3, 4, ["qpsk", "16qam"], rng)
     s_start = 2 * wf.frame_len(4)
-    found = detect(bb, restart=s_start - 2000)
+    found = detect(bb, restart=s_start - 2000, centre=centre)
     return None if found is None else found[0] - (s_start + wf.CP_LEN)
 
 
-def cut_plateau_trial(rng, restart_lead, snr_db=3.0):
+def cut_plateau_trial(rng, restart_lead, snr_db=3.0, centre="peak"):
     """S at 3 dB after data, the restart restart_lead samples before S's prefix."""
     symbols = [wf.modulate(wf.data_symbol(0, "qpsk", rng)[0]) for _ in range(3)]
     sync = wf.modulate(wf.sync_values())
@@ -96,36 +120,67 @@ def cut_plateau_trial(rng, restart_lead, snr_db=3.0):
     power = np.mean(np.abs(sync) ** 2)
     sigma = np.sqrt(wf.noise_var(power, snr_db) / 2)
     x = x + sigma * (rng.standard_normal(len(x)) + 1j * rng.standard_normal(len(x)))
-    found = detect(x, restart=s_start - restart_lead)
+    found = detect(x, restart=s_start - restart_lead, centre=centre)
     if found is None:
         return None
     return found[0] - (s_start + wf.CP_LEN)
+
+
+def snr_trial(rng, snr_db, after_data, centre):
+    """Lateness of the detection of S at snr_db, after three data symbols or after silence."""
+    symbols = [wf.modulate(wf.data_symbol(m, "qpsk", rng)[0]) for m in range(3)]
+    head = symbols if after_data else [np.zeros(3 * wf.SYM_LEN)]
+    tail = [wf.modulate(wf.zc_values())] + symbols
+    x = np.concatenate(head + [wf.modulate(wf.sync_values())] + tail)
+    s_start = 3 * wf.SYM_LEN
+    if snr_db is not None:
+        sigma = np.sqrt(wf.noise_var(1.0, snr_db) / 2)
+        x = x + sigma * (rng.standard_normal(len(x)) + 1j * rng.standard_normal(len(x)))
+    found = detect(x, restart=100, centre=centre)
+    return None if found is None else found[0] - (s_start + wf.CP_LEN)
+
+
+def summary(name, values, count):
+    values = np.array(values, float)
+    return (f"MEASURED {name} trials {count} detected {len(values)} mean_late {values.mean():.1f} "
+            f"earliest {values.min():.0f} p99_late {np.percentile(values, 99):.0f} "
+            f"worst_late {values.max():.0f} later_than_{LATE_LIMIT} {np.sum(values > LATE_LIMIT)}")
 
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description="detection lateness after data")
     parser.add_argument("--seeds", type=int, default=100)
     parser.add_argument("--trials", type=int, default=40)
+    parser.add_argument("--snr-trials", type=int, default=200)
+    parser.add_argument("--centre", choices=["peak", "middle"], default="peak")
     args = parser.parse_args(argv)
 
     # noiseless S after data, as after a restart or a loss of lock in a running signal
-    errors = {seed: data_trial(seed) for seed in range(1, args.seeds + 1)}
+    errors = {seed: data_trial(seed, args.centre) for seed in range(1, args.seeds + 1)}
     found = {seed: e for seed, e in errors.items() if e is not None}
     late = sorted(((e, seed) for seed, e in found.items() if e > LATE_LIMIT), reverse=True)
-    values = np.array(list(found.values()))
-    print(f"MEASURED detect_after_data seeds {args.seeds} detected {len(found)} mean_late "
-          f"{values.mean():.1f} worst_late {values.max():.1f} later_than_{LATE_LIMIT} {len(late)}")
+    print(summary("detect_after_data", list(found.values()), args.seeds))
     for error, seed in late:
         print(f"  case seed {seed}: centre {error:.1f} samples late")
 
+    # noiseless after silence, and at 3 dB after data and after silence (reported, not judged)
+    rng = np.random.default_rng(31)
+    quiet = [snr_trial(rng, None, False, args.centre) for _ in range(4)]
+    quiet_ok = all(e is not None and abs(e) <= LATE_LIMIT for e in quiet)
+    print(f"MEASURED detect_after_silence noiseless late {' '.join(str(e) for e in quiet)}")
+    for after_data in (True, False):
+        lates = [snr_trial(rng, 3.0, after_data, args.centre) for _ in range(args.snr_trials)]
+        name = "detect_3db_after_" + ("data" if after_data else "silence")
+        print(summary(name, [e for e in lates if e is not None], args.snr_trials))
+
     # the hold-off ends a few samples before the 3 dB metric crosses the threshold
     rng = np.random.default_rng(30)
-    cut = [cut_plateau_trial(rng, 140) for _ in range(args.trials)]
+    cut = [cut_plateau_trial(rng, 140, centre=args.centre) for _ in range(args.trials)]
     hits = [e for e in cut if e is not None]
     print(f"MEASURED detect_cut_plateau trials {args.trials} detected {len(hits)} "
           f"late_samples {' '.join(f'{e:.0f}' for e in hits)}")
 
-    ok = len(found) == args.seeds and not late
+    ok = len(found) == args.seeds and not late and quiet_ok
     print(f"RESULT detect_after_data {'PASS' if ok else 'FAIL'}")
     return 0 if ok else 1
 
