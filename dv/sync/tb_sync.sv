@@ -231,6 +231,8 @@ module tb_sync;
   int hex_fd;
   int hits = 0, misses = 0;
   real worst_timing = 0.0, worst_offset = 0.0;
+  real earliest = 0.0, latest = 0.0, timing_sum = 0.0;
+  int timed = 0, late_d0 = 0;
 
   function automatic void start_trial();
     for (int c = 0; c < NumCarriers; c++) begin
@@ -418,6 +420,14 @@ module tb_sync;
       end
       if (timing > worst_timing || -timing > worst_timing)
         worst_timing = timing < 0 ? -timing : timing;
+      // a window more than 24 samples late leaves D0 without lead until R's correction
+      if (detect_seen[c] != 0 && r_start[c] >= 0) begin
+        if (timed == 0 || timing < earliest) earliest = timing;
+        if (timed == 0 || timing > latest) latest = timing;
+        timing_sum += timing;
+        timed++;
+        if (timing > 24.0) late_d0++;
+      end
       if (offset_err > worst_offset || -offset_err > worst_offset)
         worst_offset = offset_err < 0 ? -offset_err : offset_err;
       if (cause == "") hits++;
@@ -683,6 +693,9 @@ module tb_sync;
       $display("MEASURED sync_detection_rate %0.2f %% (%0d of %0d)",
                100.0 * hits / (hits + misses), hits, hits + misses);
       $display("MEASURED sync_worst_timing_error %0.0f samples", worst_timing);
+      $display(
+          "MEASURED sync_r_window_late mean %0.1f earliest %0.0f latest %0.0f later_than_24 %0d of %0d",
+          timing_sum / (timed > 0 ? timed : 1), earliest, latest, late_d0, timed);
       $display("MEASURED sync_worst_offset_error %0.4f spacings", worst_offset);
       if (hits + misses != 400 || 100 * hits < 99 * (hits + misses)) errors++;
       $display("RESULT sync_detect %s", errors == 0 ? "PASS" : "FAIL");

@@ -1,8 +1,10 @@
 """Detection of S by the rules of the synchronization chapter, in double precision.
 
 python -m iwmodel.detect measures how late the centre estimate comes when S follows data,
-noiseless over the frames of many case seeds, and at 3 dB SNR with the carrier's hold-off
-ending just before the metric crosses the threshold (a cut plateau).
+noiseless over the frames of many case seeds, noiseless after silence, at 3 dB SNR after data
+and after silence, and at 3 dB SNR with the carrier's hold-off ending just before the metric
+crosses the threshold (a cut plateau). Only the noiseless cases are judged. --centre middle
+gives the same figures for the middle of the run.
 """
 import argparse
 import sys
