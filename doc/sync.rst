@@ -443,9 +443,9 @@ Margin
 ~~~~~~
 
 dv/sync/rsearch_margin.py models the search in floating point at 3 dB SNR,
-with the fractional estimate error and window placements from -24 to 72
-samples before the useful part. Over 300 trials per case none picked a wrong
-shift.
+with the fractional estimate error and window placements from -24 to 104
+samples before the useful part, which covers the spread of the detection
+at 3 dB SNR. Over 300 trials per case none picked a wrong shift.
 
 .. list-table::
    :header-rows: 1
@@ -454,23 +454,23 @@ shift.
      - Flat, min margin
      - Two-ray, min margin
    * - -4
-     - 4.69 dB
-     - 5.37 dB
+     - 4.64 dB
+     - 4.22 dB
    * - -3
      - 4.88 dB
-     - 5.35 dB
+     - 4.19 dB
    * - 0
      - 4.83 dB
-     - 5.17 dB
+     - 4.14 dB
    * - +3
-     - 4.89 dB
-     - 5.49 dB
+     - 4.55 dB
+     - 4.11 dB
    * - +4
-     - 4.85 dB
-     - 5.37 dB
+     - 4.65 dB
+     - 4.45 dB
    * - uniform -4 to +4
-     - 4.82 dB
-     - 5.28 dB
+     - 4.70 dB
+     - 4.29 dB
 
 Tracking loops
 --------------
@@ -642,11 +642,19 @@ part, the integer offset check passes and the total offset
    * - at least 99 % detection at 3 dB SNR over 400 seeded trials, half of
        them on the two-ray channel, misses listed
      - ``make test-sync-detect``
-     - 99.00 % (396 of 400); the four misses are two-ray trials whose
-       window was 67 to 81 samples late
+     - 100.00 % (400 of 400); R's window 1.3 samples late on average, from
+       63 samples early to 30 late, and 19 of 400 more than 24 samples late
+   * - the detection rule in double precision: noiseless after data on the
+       frames of 100 case seeds and after silence, no center more than 24
+       samples late; at 3 dB SNR after data and after silence, 200 trials
+       each, printed and not judged
+     - ``make test-model-detect``
+     - noiseless 1 to 2 samples early; at 3 dB after data 0.9 early on
+       average, 55 early to 30 late, 5 of 200 more than 24 late; after
+       silence 0.8 early on average, 58 early to 27 late, 1 of 200
    * - integer offset margin in floating point
      - ``make test-sync-rsearch-margin``
-     - 4.69 dB minimum
+     - 4.11 dB minimum
    * - a first S whose leading slope straddles the end of the hold-off at
        3 dB SNR, on four carriers whose first run opens 1 to 63 samples
        after the hold-off with its middle 32 or more samples late; no

@@ -76,7 +76,7 @@ def main():
             worst, wrong = np.inf, 0
             for _ in range(trials):
                 value = rng.uniform(-4, 4) if cfo is None else cfo
-                timing = int(rng.integers(-32, 65))
+                timing = int(rng.integers(-64, 65))
                 best, true_shift, ratio = trial(rng, value, 3.0, timing, channel)
                 wrong += best != true_shift
                 worst = min(worst, ratio)
