@@ -162,14 +162,13 @@ center, because its two ends are threshold crossings on the slopes, where
 the sum P holds the most terms that do not belong to S. After silence those
 terms are zero, but after data the leading edge crosses where the random
 product of the data with the first half of S happens to leave it, with a
-spread of 16 samples noiseless. The trailing edge follows S with R, whose
+standard deviation of 16 samples noiseless. The trailing edge follows S with R, whose
 product with S is the same in every frame and delays the crossing by 16
 samples. The middle of the run after data is therefore 12 samples late on
 average and up to 31 samples late noiseless, and up to 54 samples late at
 3 dB SNR (the model of ``make test-model-detect``, run with its option
---centre middle). Near the
-plateau the foreign terms are few, and the smoothed peak does not depend on
-the data before S.
+--centre middle). Near the plateau the foreign terms are few, and the
+smoothed peak does not depend on the data before S.
 
 In the RTL, |P|^2 is formed from P' of each sample and scaled by 4^(k - k_0),
 where k_0 is the shift k of the run's first sample, so that a change of k
@@ -215,7 +214,7 @@ Timing point
 
 The plateau center lies 959 samples after the first useful sample of S. The
 detector places the framer 24 samples earlier than the estimate c, because
-c spreads by about 9 samples (one standard deviation) at 3 dB SNR, and the
+c spreads by about 10 samples (one standard deviation) at 3 dB SNR, and the
 windows of R and of the data symbols that precede R's measurement must stay
 clear of the next symbol. The framer therefore takes sample c + 41 as the
 first sample of the R period, and R's window starts 40 samples before R's
@@ -228,8 +227,8 @@ that the first data symbols keep.
 
 The double-precision model of the rule (``make test-model-detect``) gives
 the following lateness of c, where a positive value shortens the lead of R
-and of D0 by as many samples. Noiseless, c is 1 sample early after data and
-after silence. At 3 dB SNR on a flat channel, over 200 trials each, c is
+and of D0 by as many samples. Noiseless, c is 1 to 2 samples early after
+data and 1 sample early after silence. At 3 dB SNR on a flat channel, over 200 trials each, c is
 0.9 samples early on average after data, with 99 % of the trials no more
 than 28 samples late and 5 trials 25 to 30 samples late. After silence the
 mean is 0.8 samples early and 1 trial of 200 is 27 samples late. A trial
