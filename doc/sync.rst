@@ -228,8 +228,8 @@ that the first data symbols keep.
 The double-precision model of the rule (``make test-model-detect``) gives
 the following lateness of c, where a positive value shortens the lead of R
 and of D0 by as many samples. Noiseless, c is 1 to 2 samples early after
-data and 1 sample early after silence. At 3 dB SNR on a flat channel, over 200 trials each, c is
-0.9 samples early on average after data, with 99 % of the trials no more
+data and 1 sample early after silence. At 3 dB SNR on a flat channel, over
+200 trials each, c is 0.9 samples early on average after data, with 99 % of the trials no more
 than 28 samples late and 5 trials 25 to 30 samples late. After silence the
 mean is 0.8 samples early and 1 trial of 200 is 27 samples late. A trial
 more than 24 samples late starts D0's window up to 6 samples into its
@@ -240,8 +240,8 @@ useful part.
 The directed unit test places R from 38 to 41 samples before its useful
 part, so D0 lies 22 to 25 samples before its useful part, clear of the next
 symbol and inside the range where interpolation set 1 reaches -41 dB or
-better on a flat channel (-49.1 dB at 16 samples, -47.4 dB at 24, -41.6 dB
-at 28, -36.8 dB at 32, from scripts/gen_chest_tables.py).
+better on a flat channel (-51.5 dB at 16 and at 24 samples, -52.8 dB at 28,
+-45.9 dB at 32 and -36.9 dB at 40, from scripts/gen_chest_tables.py).
 
 Fractional offset
 ~~~~~~~~~~~~~~~~~
