@@ -162,7 +162,8 @@ center, because its two ends are threshold crossings on the slopes, where
 the sum P holds the most terms that do not belong to S. After silence those
 terms are zero, but after data the leading edge crosses where the random
 product of the data with the first half of S happens to leave it, with a
-standard deviation of 16 samples noiseless. The trailing edge follows S with R, whose
+standard deviation of 16 samples noiseless. The trailing edge follows S
+with R, whose
 product with S is the same in every frame and delays the crossing by 16
 samples. The middle of the run after data is therefore 12 samples late on
 average and up to 31 samples late noiseless, and up to 54 samples late at
