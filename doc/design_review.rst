@@ -240,6 +240,17 @@ the last column says otherwise.
        1 noise gain 0.22). Reviewed again (H rows below).
      - ``make test-top-sco-floor``, ``make test-top-interp-sets`` and
        ``make test-chest-flat``
+   * - DR19
+     - With S after data, the middle of the run was 12 samples late on
+       average, 31 noiseless and 54 at 3 dB at worst, so D0's window
+       overlapped the next symbol until R's correction (-21.96 dB on D0 after
+       a re-acquisition).
+     - high
+     - The centre is taken from the peak of |P|^2 smoothed by a first-order
+       filter of 1/64 over the run, less a lag of 72 samples, with a
+       peak-age bound of 727 samples. Reviewed again (J rows below).
+     - ``make test-model-detect``, ``make test-top-reacquire`` and
+       ``make test-sync-detect``
 
 Review of the changes
 ---------------------
@@ -280,7 +291,7 @@ finding was then checked against the specification and the RTL.
      - None in the design. The first data symbol keeps 8 samples of margin
        at that bias, and a detection more than 24 samples late overlaps the
        next symbol (known issues).
-     - ``make test-sync-unit`` (R placed 17 to 44 samples early) and ``make test-sync-detect``
+     - ``make test-sync-unit`` (R placed 38 to 41 samples early) and ``make test-sync-detect``
    * - F3
      - If R's tag carried the raised offset, the rotation between R's pilots
        and D0 to D2 would be 16 samples wrong.

@@ -124,15 +124,20 @@ Weaknesses found and left
 
    * - Item
      - Reason
-   * - Detection margin
-     - The campaign gives exactly 99.00 % (396 of 400) at 3 dB SNR
-       (``make test-sync-detect``). The four misses are two-ray trials whose
-       R window lands 67 to 81 samples late.
    * - First data symbol after a late detection
-     - The first data symbol keeps 8 samples of lead beyond the detection's
-       bias. A detection more than 24 samples late lets its window overlap
-       the next symbol until R's correction arrives, which today happens
-       only in the 3 dB two-ray misses above.
+     - At 3 dB SNR the smoothed-peak centre is still more than 24 samples
+       late in 5 of 200 flat trials after data (``make test-model-detect``)
+       and in 19 of 400 campaign trials (``make test-sync-detect``, latest
+       30). D0's window then starts up to 6 samples into its useful part
+       until R's measurement moves it. This is the noise spread of the
+       centre, about 10 samples at 3 dB, which the rule does not remove.
+   * - Early detections
+     - At 3 dB SNR the centre can come up to 63 samples early, which puts
+       R's window 103 samples before its useful part. The integer-offset
+       margin model covers leads up to 104 samples. Until R's measurement
+       moves the window, the first data symbols then see the channel up to
+       about 80 samples after the window start, outside the range of
+       interpolation set 1 (0 to 40 samples).
    * - Transform drop
      - A dropped data symbol writes no pilots, so its neighbours are
        equalized with entries from eight symbols earlier without a flag, and
