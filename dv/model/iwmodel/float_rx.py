@@ -2,6 +2,7 @@ import numpy as np
 from scipy import signal
 
 from . import case as cases
+from . import detect as detection
 from . import waveform as wf
 
 K = (wf.V - wf.DC).astype(float)
@@ -80,33 +81,6 @@ def interp_matrix(interp_set):
 
 
 # synchronization
-def correlate(r):
-    prod = r[:-512] * np.conj(r[512:])
-    energy = np.abs(r) ** 2
-    cp = np.concatenate([[0], np.cumsum(prod)])
-    ce = np.concatenate([[0], np.cumsum(energy)])
-    n = len(r) - 1024
-    p = cp[512:512 + n] - cp[:n]
-    e = (ce[1024:1024 + n] - ce[:n]) / 2
-    return p, e
-
-
-def detect(r, start, threshold=0.5):
-    p, e = correlate(r)
-    metric = np.abs(p) ** 2 / np.maximum(e, 1e-12) ** 2
-    floor = np.max(e) * 1e-3
-    above = np.nonzero((metric[start:] > threshold) & (e[start:] > floor))[0]
-    if not len(above):
-        return None
-    first = start + above[0]
-    window = metric[first:first + 256]
-    plateau = np.nonzero(window > 0.9 * window.max())[0]
-    mid = first + (plateau[0] + plateau[-1]) / 2.0
-    mid_i = int(round(mid))
-    frac = -np.angle(p[mid_i]) / np.pi
-    return mid_i + 64, frac
-
-
 def integer_search(y_r, lead=40):
     # the ramp matches the lead of the first R window
     z = wf.zc_values() * np.exp(-2j * np.pi * lead * (wf.V - wf.DC) / wf.FFT_N)
@@ -138,8 +112,10 @@ class Symbol:
 
 
 class FloatRx:
-    def __init__(self, n_data, interp_set=1, freq_kp=15, freq_ki=4, time_kp=2, time_ki=6):
+    def __init__(self, n_data, interp_set=1, freq_kp=15, freq_ki=4, time_kp=2, time_ki=6,
+                 det_threshold=cases.DEFAULT_CFG["det_threshold"]):
         self.n_data = n_data
+        self.threshold = det_threshold / 65536
         self.interp = interp_matrix(interp_set)
 
         # a shift of 15 disables its path
@@ -153,8 +129,9 @@ class FloatRx:
         self.trace = []
         self.windows = []
 
-    def run(self, r, first_sample=1200):
-        found = detect(r, first_sample)
+    def run(self, r, restart=0):
+        # the detection rule of the synchronization chapter, the restart at the first sample
+        found = detection.detect(r, restart, self.threshold)
         if found is None:
             return []
         start, frac = found
@@ -341,7 +318,7 @@ class FloatRx:
 def run_carrier(samples, seg, interp_set=None, frontend="ideal"):
     r, _ = baseband(samples.astype(float), seg["center_hz"], frontend)
     rx = FloatRx(seg["n_data"], seg["interp_set"] if interp_set is None else interp_set,
-                 seg["freq_kp"], seg["freq_ki"], seg["time_kp"], seg["time_ki"])
+                 seg["freq_kp"], seg["freq_ki"], seg["time_kp"], seg["time_ki"], seg["det_threshold"])
     return rx.run(r), rx
 
 
@@ -391,7 +368,7 @@ def main(argv=None):
         seg = segs[0]
         r, delay = baseband(samples.astype(float), carrier["center_hz"])
         rx = FloatRx(carrier["n_data"], carrier["interp_set"], carrier["freq_kp"], carrier["freq_ki"],
-                     carrier["time_kp"], carrier["time_ki"])
+                     carrier["time_kp"], carrier["time_ki"], carrier["det_threshold"])
         symbols = rx.run(r)
         errors, since = window_errors(rx, carrier, delay)
         print(f"carrier {carrier['id']}: slot frame m window_error_samples slots_since_slip evm_db")
