@@ -39,6 +39,9 @@ for path in $paths; do
     /^MEASURED case_seconds/ { sec = $4 }
     END { printf "worst carrier EVM %s dB, worst symbol %s dB, lost %s, %s s", evm, sym, lost, sec }' "$log")
   summary+=("MEASURED $name $case_name: $figures, $verdict")
+  while read -r line; do
+    summary+=("MEASURED $name $case_name ${line#MEASURED }")
+  done < <(grep '^MEASURED evm_references_db' "$log")
 done
 printf '%s\n' "${summary[@]}"
 

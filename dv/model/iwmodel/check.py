@@ -489,6 +489,11 @@ def main(argv=None):
                 if not evm <= ref + targets["float_margin_db"]:
                     failures.append(f"EVM {evm:.2f} dB more than {targets['float_margin_db']} dB "
                                     f"above the double-precision {ref:.2f} dB")
+        references = [float(expected[k]) for k in (f"c{cid}_float_evm_db", f"c{cid}_ideal_evm_db")
+                      if k in expected]
+        if len(references) == 2:
+            print(f"MEASURED evm_references_db carrier {cid} design {evm:.2f} double "
+                  f"{references[0]:.2f} ideal {references[1]:.2f}")
         if targets.get("drops_expected"):
             if res.lost and not drops:
                 failures.append(f"{res.lost} symbols missing but drop counters are zero")

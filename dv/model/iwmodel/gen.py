@@ -179,13 +179,14 @@ def main(argv=None):
     case["name"] = os.path.splitext(os.path.basename(args.case))[0]
     os.makedirs(args.out, exist_ok=True)
     samples, expected = build(case)
-    if "float_margin_db" in case["targets"] or any(
+    report = case.get("reference_evm", False)
+    if report or "float_margin_db" in case["targets"] or any(
             "float_margin_db" in c.get("targets", {}) for c in case["carriers"]):
         from . import float_rx
         for cid, evm in float_rx.reference_evm(samples, case, expected).items():
             expected[f"c{cid}_float_evm_db"] = np.float64(evm)
             print(f"MEASURED float_evm_db carrier {cid} {evm:.2f}")
-    if "ideal_margin_db" in case["targets"]:
+    if report or "ideal_margin_db" in case["targets"]:
         from . import ideal_rx
         for cid, evm in ideal_rx.reference_evm(samples, case, expected).items():
             expected[f"c{cid}_ideal_evm_db"] = np.float64(evm)

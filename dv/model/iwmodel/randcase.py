@@ -21,10 +21,6 @@ from . import waveform as wf
 NOISELESS_EVM_DB = -38.0
 FLOAT_MARGIN_DB = 0.3
 
-# interpolation sets whose design allows the noiseless target (set 0 is linear, set 3 is a
-# Wiener design for a 30 dB pilot SNR)
-NOISELESS_SETS = (1, 2)
-
 # stimulus ranges
 CFO_MAX_SPACINGS = 4
 SCO_MAX_PPM = 50.0
@@ -167,21 +163,22 @@ def make_case(seed):
         "carriers": carriers,
         "stall": stall,
         "targets": {},
+        "reference_evm": True,
         "stimulus": describe(carriers, stall, aligned),
     }
 
 
 def carrier_targets(carrier, within):
-    """The noiseless target where nothing else limits the EVM, else the margin to the model.
+    """The noiseless target without channel noise and sampling clock offset, else the margin.
 
-    A two-ray channel, a sampling clock offset and interpolation sets 0 and 3 each limit the
-    double-precision receiver too, so such carriers are held to the margin only.
+    The margin to the double-precision receiver is the requirements' only figure for a
+    carrier with noise or a sampling clock offset, and it is applied at every SNR. A retuned
+    carrier has no double-precision reference, because that receiver follows one signal.
     """
     targets = {}
-    ideal = all(seg.get("snr_db") is None and not seg.get("sco_ppm") and not seg.get("channel")
-                and carrier.get("interp_set") in NOISELESS_SETS
-                for seg in (carrier, carrier.get("retune") or {}))
-    if ideal:
+    noiseless = all(seg.get("snr_db") is None and not seg.get("sco_ppm")
+                    for seg in (carrier, carrier.get("retune") or {}))
+    if noiseless:
         targets["evm_db_max"] = NOISELESS_EVM_DB
     elif not carrier.get("retune"):
         targets["float_margin_db"] = FLOAT_MARGIN_DB
