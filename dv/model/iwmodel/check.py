@@ -432,14 +432,16 @@ def main(argv=None):
                 f"{'D' + str(m) if m < 3 else 'rest'} {10 * np.log10(np.mean(v)):.2f}"
                 for m, v in sorted(powers.items())))
 
-        # every data symbol meets the noiseless target where nothing but the design limits it
+        # every data symbol meets the noiseless target where nothing but the design limits it; on
+        # the two-ray channel the double-precision receiver misses it in the first symbols itself
         if res.symbol_evm:
             sym_evm, frame, index, cycle = max(res.symbol_evm)
             print(f"MEASURED worst_symbol_evm_db carrier {cid} {sym_evm:.2f} "
                   f"(frame {frame}, data index {index}, cycle {cycle})")
             if worst is None or sym_evm > worst[0]:
                 worst = (sym_evm, cid, frame, index)
-            noiseless = all(seg_noiseless(s) for s in [carrier] + [carrier.get("retune") or {}])
+            noiseless = all(seg_noiseless(s) and not s.get("channel")
+                            for s in [carrier] + [carrier.get("retune") or {}])
             if "evm_db_max" in targets and noiseless and not sym_evm <= targets["evm_db_max"]:
                 failed = [e for e in res.symbol_evm if e[0] > targets["evm_db_max"]]
                 failures.append(f"{len(failed)} data symbols above {targets['evm_db_max']} dB, "

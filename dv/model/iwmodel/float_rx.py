@@ -315,11 +315,14 @@ class FloatRx:
         return out
 
 
-def run_carrier(samples, seg, interp_set=None, frontend="ideal"):
+def run_carrier(samples, seg, interp_set=None, frontend="ideal", restart_clock=None):
+    """Symbols of one carrier; after a restart clock the receiver starts again from zero."""
     r, _ = baseband(samples.astype(float), seg["center_hz"], frontend)
     rx = FloatRx(seg["n_data"], seg["interp_set"] if interp_set is None else interp_set,
                  seg["freq_kp"], seg["freq_ki"], seg["time_kp"], seg["time_ki"], seg["det_threshold"])
-    return rx.run(r), rx
+    if restart_clock is None:
+        return rx.run(r), rx
+    return rx.run(r, restart_clock // (cases.CLOCKS_PER_SYMBOL // wf.SYM_LEN)), rx
 
 
 def reference_evm(samples, case, expected):
@@ -331,6 +334,12 @@ def reference_evm(samples, case, expected):
         if not segs or carrier.get("retune"):
             continue
         symbols, _ = run_carrier(samples, carrier)
+
+        # a restarted carrier detects S again, as the design does
+        restart = carrier.get("restart")
+        if restart:
+            again, _ = run_carrier(samples, carrier, restart_clock=restart["clock"])
+            symbols = [s for s in symbols if s.cycle < restart["clock"]] + again
         res = check.check_carrier(carrier["id"], symbols, segs, carrier["sco_ppm"], clocks)
         result[carrier["id"]] = 10 * np.log10(res.err / res.ref) if res.ref else np.inf
     return result
