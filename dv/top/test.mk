@@ -34,8 +34,8 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-reset test-top-regs test-top-retune test-top-overflow test-top-restart \
   test-top-offsets test-top-offsets-fractional test-top-sco test-top-slip-on-r \
   test-top-sco-floor test-top-sco-100 test-top-sco-long \
-  test-top-random test-top-random-more test-top-restart-clock test-top-cfg-err \
-  test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat \
+  test-top-random test-top-random-more test-top-random-reduced test-top-restart-clock \
+  test-top-cfg-err test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat \
   test-top-window-step test-top-late-detection test-top-reacquire test-top-cfg-err-disable \
   test-model-detect test-top-interp-sets
 
@@ -128,6 +128,13 @@ test-top-random: $(TOP_SIM) pyenv
 
 test-top-random-more: $(TOP_SIM) pyenv
 	$(TOP_GROUP) random-more randcase $(RANDOM_SEEDS_MORE)
+
+# random seeds cut down to the carriers that show their EVM misses, outside make test
+RANDOM_REDUCED := seed69_set3 seed6_pair seed186_three seed59_restart
+
+test-top-random-reduced: $(TOP_SIM) pyenv
+	rc=0; for name in $(RANDOM_REDUCED); do \
+	  $(TOP_RUN) random-$$name top_random_$$name stream yes || rc=1; done; exit $$rc
 
 test-top-restart-clock: $(TOP_SIM) pyenv
 	$(TOP_RUN) restart-clock top_restart_clock restart_clock no +stall=none
