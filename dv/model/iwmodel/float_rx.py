@@ -130,7 +130,7 @@ class FloatRx:
         self.windows = []
 
     def run(self, r, restart=0):
-        # the detection rule of the synchronization chapter, the restart at the first sample
+        # the detection rule of the synchronization chapter
         found = detection.detect(r, restart, self.threshold)
         if found is None:
             return []
