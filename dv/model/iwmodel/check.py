@@ -432,14 +432,16 @@ def main(argv=None):
                 f"{'D' + str(m) if m < 3 else 'rest'} {10 * np.log10(np.mean(v)):.2f}"
                 for m, v in sorted(powers.items())))
 
-        # every data symbol meets the noiseless target where nothing but the design limits it
+        # every data symbol meets the noiseless target where nothing but the design limits it; on
+        # the two-ray channel the double-precision receiver misses it in the first symbols itself
         if res.symbol_evm:
             sym_evm, frame, index, cycle = max(res.symbol_evm)
             print(f"MEASURED worst_symbol_evm_db carrier {cid} {sym_evm:.2f} "
                   f"(frame {frame}, data index {index}, cycle {cycle})")
             if worst is None or sym_evm > worst[0]:
                 worst = (sym_evm, cid, frame, index)
-            noiseless = all(seg_noiseless(s) for s in [carrier] + [carrier.get("retune") or {}])
+            noiseless = all(seg_noiseless(s) and not s.get("channel")
+                            for s in [carrier] + [carrier.get("retune") or {}])
             if "evm_db_max" in targets and noiseless and not sym_evm <= targets["evm_db_max"]:
                 failed = [e for e in res.symbol_evm if e[0] > targets["evm_db_max"]]
                 failures.append(f"{len(failed)} data symbols above {targets['evm_db_max']} dB, "
@@ -489,6 +491,11 @@ def main(argv=None):
                 if not evm <= ref + targets["float_margin_db"]:
                     failures.append(f"EVM {evm:.2f} dB more than {targets['float_margin_db']} dB "
                                     f"above the double-precision {ref:.2f} dB")
+        references = [float(expected[k]) for k in (f"c{cid}_float_evm_db", f"c{cid}_ideal_evm_db")
+                      if k in expected]
+        if len(references) == 2:
+            print(f"MEASURED evm_references_db carrier {cid} design {evm:.2f} double "
+                  f"{references[0]:.2f} ideal {references[1]:.2f}")
         if targets.get("drops_expected"):
             if res.lost and not drops:
                 failures.append(f"{res.lost} symbols missing but drop counters are zero")
