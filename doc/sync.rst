@@ -145,7 +145,7 @@ Each carrier keeps one run:
   opens earlier is followed to its close as usual but gives no detection.
 
 The peak is found on the correlation power smoothed by a first-order filter
-over the samples of the run. With Q = |P[first]|^2 at the first sample and
+over the samples of the run. With Q = |P[first]|^2 / 2 at the first sample and
 
 .. math::
 
@@ -156,6 +156,18 @@ eligible or not, the peak is the first sample at which Q is largest. For a
 noiseless plateau between slopes of equal power, Q peaks 71 to 73 samples
 after the plateau center, and the lag of 72 places c on the center. At 3 dB
 SNR the lag is the same on average.
+
+The filter starts at half the first sample's power because a filter that
+has followed the rising slope stands at about half to three quarters of its
+input. When the data before S is much stronger than S, the balance condition
+and the threshold hold the run back until 70 to 170 samples before the
+plateau center, where |P[first]|^2 is already close to the plateau's power.
+A filter started at the full first power would then never rise above its
+start, and c would come up to 280 samples early. A filter started at zero
+would lag the plateau and come up to 28 samples late after data 20 dB
+stronger than S. In a run that opens on the slope as usual, about 320
+samples before the center, the start value has decayed by e^-5 at the peak
+and does not move it.
 
 The middle of the run, first + ((last - first) >> 1), is not used as the
 center, because its two ends are threshold crossings on the slopes, where
@@ -173,10 +185,13 @@ smoothed peak does not depend on the data before S.
 
 In the RTL, |P|^2 is formed from P' of each sample and scaled by 4^(k - k_0),
 where k_0 is the shift k of the run's first sample, so that a change of k
-inside the run does not step Q. A difference k - k_0 outside -2 to +2 is
+inside the run does not step Q. A difference k - k_0 outside -3 to +3 is
 taken as the nearest end. Q is held in 32 bits without fraction, the
-quantity filtered is |P'|^2 4^(k - k_0) / 64, and every step
-(|P'|^2 4^(k - k_0) / 64 - Q) >>> 6 is rounded toward minus infinity. Q and
+quantity filtered is |P'|^2 4^(k - k_0) / 64, rounded toward zero, the
+start value is (|P'|^2 / 64) >> 1, and every step
+(|P'|^2 4^(k - k_0) / 64 - Q) >>> 6 is rounded toward minus infinity. Because
+|P| <= E/2 and E' < 2^16, |P'|^2 stays below 2^31, so the quantity fits Q at
+k - k_0 = 3 without saturation. Q and
 the peak are updated in a stage after the run logic, which is safe because
 two samples of one carrier are at least four clocks apart. The bound of 727
 samples keeps the age of a detection, n - c, below 800 samples.

@@ -94,7 +94,7 @@ def detector_runs(x, threshold, holdoff=True):
     Samples before x[0] count as zero. Returns (first, last, peak) of every run
     that closes with last - first >= 63, without the rule on quiet samples. The
     peak is the first sample of the largest |P|^2 smoothed by 1/64 over the
-    samples from first to last + 63.
+    samples from first to last + 63, the filter starting at half the first power.
     """
     r = x / 16.0
     count = len(r)
@@ -116,7 +116,7 @@ def detector_runs(x, threshold, holdoff=True):
     power = np.abs(p) ** 2
 
     def peak(first, last):
-        smooth = best = power[first]
+        smooth = best = power[first] / 2
         found = first
         for n in range(first + 1, min(last + 64, count)):
             smooth += (power[n] - smooth) / 64

@@ -475,8 +475,12 @@ module iw_sync_corr
   assign power = (2 * NormW)'(s11_lhs_q >> 2);
   assign shift_diff = open_run ? '0 : 6'(s11_shift_q) - 6'(run_shift_q[rc]);
 
+  // Power stays below 2^31 because |P| <= E/2 and E' < 2^16, so the unshifted power at
+  // k - k_0 = 3 fits Q without saturation.
   always_comb begin
-    if (shift_diff <= -6'sd2) begin
+    if (shift_diff <= -6'sd3) begin
+      power_run = SmoothW'(power >> 12);
+    end else if (shift_diff == -6'sd2) begin
       power_run = SmoothW'(power >> 10);
     end else if (shift_diff == -6'sd1) begin
       power_run = SmoothW'(power >> 8);
@@ -484,8 +488,10 @@ module iw_sync_corr
       power_run = SmoothW'(power >> 6);
     end else if (shift_diff == 6'sd1) begin
       power_run = SmoothW'(power >> 4);
-    end else begin
+    end else if (shift_diff == 6'sd2) begin
       power_run = SmoothW'(power >> 2);
+    end else begin
+      power_run = SmoothW'(power);
     end
   end
 
@@ -507,7 +513,9 @@ module iw_sync_corr
     end
   end
 
-  assign smooth_next = s12_open_q ? s12_power_q : smooth_q[s12_carrier_q] + SmoothW'(s12_step_q);
+  // the filter opens at half the first power, near where it would stand on a rising slope
+  assign smooth_next = s12_open_q ? (s12_power_q >> 1) :
+      smooth_q[s12_carrier_q] + SmoothW'(s12_step_q);
 
   // the first sample of the largest smoothed power is the peak
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -527,6 +535,7 @@ module iw_sync_corr
   end
 
   `IW_ASSERT(smooth_spacing_a, !(s12_valid_q && s11_q.valid && (s11_q.carrier == s12_carrier_q)))
+  `IW_ASSERT(power_bound_a, !s11_live || (power[2*NormW-1:31] == '0))
   `IW_ASSERT(ram_one_access_a, !(s1_q.valid && s2_q.valid && (s1_q.carrier == s2_q.carrier)))
   `IW_ASSERT(ram_no_clash_a, !(s1_q.valid && s3_q.valid && (s1_q.carrier == s3_q.carrier)))
   `IW_ASSERT(

@@ -3,8 +3,11 @@
 python -m iwmodel.detect measures how late the centre estimate comes when S follows data,
 noiseless over the frames of many case seeds, noiseless after silence, at 3 dB SNR after data
 and after silence, and at 3 dB SNR with the carrier's hold-off ending just before the metric
-crosses the threshold (a cut plateau). Only the noiseless cases are judged. --centre middle
-gives the same figures for the middle of the run.
+crosses the threshold (a cut plateau). It also measures noiseless S after data 10 to 20 dB
+stronger than S, and after data 10 dB weaker or silence with the amplitude of S swept over one
+octave, with |P|^2 weighted by the RTL's normalization shift. Only the noiseless cases are
+judged. --centre middle gives the same figures for the middle of the run, and --start 1
+--shift-limit 2 the smoothed peak as it was before the filter's start and the shift range changed.
 """
 import argparse
 import sys
@@ -22,10 +25,17 @@ CENTRE_TO_USEFUL = 959
 SMOOTH = 1 / 64
 PEAK_LAG = 72
 PEAK_AGE_MAX = 727
+NORM_BITS = 16
+SHIFT_LIMIT = 3
+START = 1 / 2
 THRESHOLD = 0x6000 / 65536
 
 # a centre later than this lets the first data symbol's window overlap the next symbol
 LATE_LIMIT = 24
+# a centre earlier than this leaves the integer search of R without margin
+EARLY_LIMIT = 64
+# amplitude of one unit of the waveform in 12-bit correlator samples, as in the sync testbench
+TB_SCALE = 2000 / 16
 
 
 def sums(r):
@@ -41,10 +51,25 @@ def sums(r):
     return p, e, e_new
 
 
-def smoothed_peak(p, first, close):
-    """Peak of |P|^2 smoothed by a first-order filter over the run's samples first to close - 1."""
+def norm_shift(e, scale):
+    """Shift k of the RTL's normalization, with the samples scaled to 12-bit correlator units."""
+    energy = np.floor(e * scale ** 2).astype(np.int64)
+    bits = np.array([int(v).bit_length() for v in energy])
+    return np.maximum(bits - NORM_BITS, 0)
+
+
+def smoothed_peak(p, first, close, shift=None, limit=SHIFT_LIMIT, start=START):
+    """Peak of |P|^2 smoothed by a first-order filter over the run's samples first to close - 1.
+
+    The filter starts at start times the first sample's power. With the shifts k of the RTL's normalization, |P|^2 is weighted
+    as the RTL weighs it, with k - k_0 taken as the nearest end of -limit to +limit.
+    """
     power = np.abs(p[first:close]) ** 2
-    smooth = best = power[0]
+    if shift is not None:
+        diff = shift[first:close] - shift[first]
+        power = power * 4.0 ** (np.clip(diff, -limit, limit) - diff)
+    smooth = power[0] * start
+    best = smooth
     peak = first
     for offset in range(1, len(power)):
         smooth += (power[offset] - smooth) * SMOOTH
@@ -53,18 +78,21 @@ def smoothed_peak(p, first, close):
     return peak
 
 
-def detect(r, restart=0, threshold=THRESHOLD, floor=None, centre="peak"):
+def detect(r, restart=0, threshold=THRESHOLD, floor=None, centre="peak", scale=None,
+           limit=SHIFT_LIMIT, start=START):
     """First detection after the carrier's restart at sample restart.
 
     Returns the estimated first useful sample of S and the fractional offset in spacings, or
     None. Samples before the restart count as zero. centre="middle" takes the middle of the
-    run instead of the smoothed peak, as the rule did before.
+    run instead of the smoothed peak, as the rule did before. With scale, the amplitude of one
+    unit of r in 12-bit correlator samples, the peak is weighted by the RTL's normalization shift.
     """
     r = np.where(np.arange(len(r)) < restart, 0, r)
     p, e, e_new = sums(r)
     if floor is None:
         floor = np.max(e) * 1e-3
     e_old = e - e_new
+    shift = None if scale is None else norm_shift(e, scale)
     eligible = (np.abs(p) >= threshold * e / 2) & (e >= floor) & (8 * e_old >= 3 * e_new)
     eligible[:restart + HOLD_OFF] = False
     # quiet counts the samples since the last eligible one or the hold-off, up to RUN_CLOSE
@@ -87,7 +115,7 @@ def detect(r, restart=0, threshold=THRESHOLD, floor=None, centre="peak"):
                 if centre == "middle":
                     mid = first + ((last - first) >> 1)
                     return mid - CENTRE_TO_USEFUL, np.angle(total) / np.pi
-                peak = smoothed_peak(p, first, n)
+                peak = smoothed_peak(p, first, n, shift, limit, start)
                 if n - peak <= PEAK_AGE_MAX:
                     return peak - PEAK_LAG - CENTRE_TO_USEFUL, np.angle(total) / np.pi
             first = None
@@ -142,6 +170,32 @@ def snr_trial(rng, snr_db, after_data, centre):
     return None if found is None else found[0] - (s_start + wf.CP_LEN)
 
 
+def level_trial(rng, gain_db, scale, start=START, limit=SHIFT_LIMIT):
+    """Lateness of the detection of noiseless S after three data symbols gain_db stronger than S.
+
+    gain_db None puts silence before S. scale is the amplitude of S in 12-bit correlator samples.
+    """
+    symbols = [wf.modulate(wf.data_symbol(m, "qpsk", rng)[0]) for m in range(3)]
+    if gain_db is None:
+        head = [np.zeros(3 * wf.SYM_LEN)]
+    else:
+        head = [symbol * 10 ** (gain_db / 20) for symbol in symbols]
+    tail = [wf.modulate(wf.zc_values())] + symbols
+    x = np.concatenate(head + [wf.modulate(wf.sync_values())] + tail)
+    s_start = 3 * wf.SYM_LEN
+    found = detect(x, restart=100, scale=scale, limit=limit, start=start)
+    return None if found is None else found[0] - (s_start + wf.CP_LEN)
+
+
+def judge_levels(name, values):
+    """Summary line of noiseless level cases, and whether all were detected within the limits."""
+    found = np.array([e for e in values if e is not None], float)
+    bad = np.sum(found > LATE_LIMIT) + np.sum(found < -EARLY_LIMIT)
+    print(f"{summary(name, found, len(values))} earlier_than_{EARLY_LIMIT} "
+          f"{np.sum(found < -EARLY_LIMIT)}")
+    return len(found) == len(values) and bad == 0
+
+
 def summary(name, values, count):
     values = np.array(values, float)
     return (f"MEASURED {name} trials {count} detected {len(values)} mean_late {values.mean():.1f} "
@@ -154,7 +208,10 @@ def main(argv=None):
     parser.add_argument("--seeds", type=int, default=100)
     parser.add_argument("--trials", type=int, default=40)
     parser.add_argument("--snr-trials", type=int, default=200)
+    parser.add_argument("--level-trials", type=int, default=100)
     parser.add_argument("--centre", choices=["peak", "middle"], default="peak")
+    parser.add_argument("--start", type=float, default=START)
+    parser.add_argument("--shift-limit", type=int, default=SHIFT_LIMIT)
     args = parser.parse_args(argv)
 
     # noiseless S after data, as after a restart or a loss of lock in a running signal
@@ -182,7 +239,22 @@ def main(argv=None):
     print(f"MEASURED detect_cut_plateau trials {args.trials} detected {len(hits)} "
           f"late_samples {' '.join(f'{e:.0f}' for e in hits)}")
 
-    ok = len(found) == args.seeds and not late and quiet_ok
+    # noiseless S after stronger data, where the run opens late on the leading slope
+    levels_ok = True
+    for gain in (10, 13, 20):
+        rng = np.random.default_rng(40 + gain)
+        lates = [level_trial(rng, gain, TB_SCALE, args.start, args.shift_limit)
+                 for _ in range(args.level_trials)]
+        levels_ok &= judge_levels(f"detect_after_data_plus_{gain}db", lates)
+
+    # noiseless S after weaker data or silence, S swept over one octave in 1/8-octave steps
+    for gain, name in ((-10, "after_data_minus_10db"), (None, "after_silence")):
+        rng = np.random.default_rng(50 if gain is None else 51)
+        lates = [level_trial(rng, gain, TB_SCALE * 2 ** (step / 8), args.start, args.shift_limit)
+                 for step in range(8) for _ in range(max(args.level_trials // 5, 1))]
+        levels_ok &= judge_levels(f"detect_{name}_octave", lates)
+
+    ok = len(found) == args.seeds and not late and quiet_ok and levels_ok
     print(f"RESULT detect_after_data {'PASS' if ok else 'FAIL'}")
     return 0 if ok else 1
 
