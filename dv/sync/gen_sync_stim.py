@@ -2,7 +2,8 @@
 
 Every trial gives each of the four carriers its own signal: random data
 symbols, then S, R and data symbols, with a frequency offset, white noise and
-an optional two-ray channel. The testbench restarts all carriers at the start
+an optional two-ray channel. The data before the first S can be stronger than
+the rest of the signal. The testbench restarts all carriers at the start
 of a trial.
 
 Output folder:
@@ -63,12 +64,12 @@ def data_symbol(rng):
     return modulate(x)
 
 
-def carrier_signal(seed, samples, cfo, snr_db, frames, n_data, two_ray, pre=None):
+def carrier_signal(seed, samples, cfo, snr_db, frames, n_data, two_ray, pre=None, head_db=0.0):
     rng = np.random.default_rng(seed)
     if pre is None:
         pre = int(rng.integers(1100, 2253))
     parts = [data_symbol(rng) for _ in range(3)]
-    head = np.concatenate(parts)[-pre:]
+    head = np.concatenate(parts)[-pre:] * 10 ** (head_db / 20)
     body = [head]
     while sum(len(b) for b in body) < samples:
         for _ in range(frames):
@@ -214,13 +215,18 @@ def main():
             [(0.5, 30.0, False, 1, 1), (-3.5, 30.0, True, 1, -1), (3.6, None, False, 2, -1),
              (-1.2, 30.0, False, 0, -1)],
         ]
+        # data 10 to 20 dB stronger than S before the first S, so the run opens late on the slope
+        heads = [[0.0] * 4] * len(rounds) + [[20.0, 13.0, 20.0, 10.0]]
+        rounds.append([(0.0, None, False, 3, -1), (1.5, 30.0, False, 3, -1),
+                       (-2.5, None, False, 3, -1), (3.0, None, False, 3, -1)])
         for index, cfos in enumerate(rounds):
-            plan.append([(args.seed * 1000 + index * 4 + c, cfo, snr, 2, 4, ray, limit, withhold)
+            plan.append([(args.seed * 1000 + index * 4 + c, cfo, snr, 2, 4, ray, limit, withhold,
+                          heads[index][c])
                          for c, (cfo, snr, ray, limit, withhold) in enumerate(cfos)])
     elif args.mode == "restart":
         samples = 18 * SYM
         cfos = [(0.0, False), (1.5, False), (-2.5, True), (3.0, False)]
-        plan.append([(args.seed * 1000 + 40 + c, cfo, 30.0, 1, 4, ray, 3, -1)
+        plan.append([(args.seed * 1000 + 40 + c, cfo, 30.0, 1, 4, ray, 3, -1, 0.0)
                      for c, (cfo, ray) in enumerate(cfos)])
     elif args.mode == "cut":
         samples = 11 * SYM
@@ -238,7 +244,7 @@ def main():
                     cfo = 4.0
                 elif trial % 40 == 1:
                     cfo = -4.0
-                row.append((args.seed * 100000 + trial, cfo, 3.0, 1, 4, trial % 2 == 1, 3, -1))
+                row.append((args.seed * 100000 + trial, cfo, 3.0, 1, 4, trial % 2 == 1, 3, -1, 0.0))
             plan.append(row)
 
     clocks_per_trial = 4 * samples + 64
@@ -256,8 +262,9 @@ def main():
                           f"first eligible sample {cut_first}, middle {late} samples late, "
                           f"expected R window at {r_start}")
                 else:
-                    seed, cfo, snr, frames, n_data, ray, limit, withhold = entry
-                    x, pre = carrier_signal(seed, samples, cfo, snr, frames, n_data, ray)
+                    seed, cfo, snr, frames, n_data, ray, limit, withhold, head_db = entry
+                    x, pre = carrier_signal(seed, samples, cfo, snr, frames, n_data, ray,
+                                            head_db=head_db)
                 streams.append(quantize(x))
                 frac, q = split(cfo)
                 table.write(f"{index} {c} {index * clocks_per_trial} {samples} {pre} "
