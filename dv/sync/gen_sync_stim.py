@@ -215,9 +215,9 @@ def main():
             [(0.5, 30.0, False, 1, 1), (-3.5, 30.0, True, 1, -1), (3.6, None, False, 2, -1),
              (-1.2, 30.0, False, 0, -1)],
         ]
-        # data 10 to 23 dB stronger than S before the first S, so the run opens late on the slope;
-        # with the filter started at the full first power, carriers 0, 1 and 3 came 147 to 185
-        # samples early
+        # Data 10 to 23 dB stronger than S comes before the first S, so the run opens late on the
+        # slope. A filter started at the full first power put carriers 0, 1 and 3 147 to 185
+        # samples early.
         heads = [[0.0] * 4] * len(rounds) + [[23.0, 16.0, 10.0, 20.0]]
         rounds.append([(0.0, None, False, 3, -1), (1.5, 30.0, False, 3, -1),
                        (-2.5, None, False, 3, -1), (3.0, None, False, 3, -1)])
