@@ -61,8 +61,9 @@ def norm_shift(e, scale):
 def smoothed_peak(p, first, close, shift=None, limit=SHIFT_LIMIT, start=START):
     """Peak of |P|^2 smoothed by a first-order filter over the run's samples first to close - 1.
 
-    The filter starts at start times the first sample's power. With the shifts k of the RTL's normalization, |P|^2 is weighted
-    as the RTL weighs it, with k - k_0 taken as the nearest end of -limit to +limit.
+    The filter starts at start times the first sample's power. With the shifts k of the RTL's
+    normalization, |P|^2 is weighted as the RTL weighs it, with k - k_0 taken as the nearest end
+    of -limit to +limit.
     """
     power = np.abs(p[first:close]) ** 2
     if shift is not None:
