@@ -162,10 +162,12 @@ has followed the rising slope stands at about half to three quarters of its
 input. When the data before S is much stronger than S, the balance condition
 and the threshold hold the run back until 70 to 170 samples before the
 plateau center, where |P[first]|^2 is already close to the plateau's power.
-A filter started at the full first power would then never rise above its
-start, and c would come up to 280 samples early. A filter started at zero
-would lag the plateau and come up to 28 samples late after data 20 dB
-stronger than S. In a run that opens on the slope as usual, about 320
+A filter started at the full first power would often not rise above its
+start, and c would come up to 161 samples early after data 20 dB stronger
+than S. A filter started one step from zero would lag the plateau and come
+up to 28 samples late there. Both figures are from the model of
+``make test-model-detect``, run with its options --start 1 --shift-limit 2
+and --start 0.015625. In a run that opens on the slope as usual, about 320
 samples before the center, the start value has decayed by e^-5 at the peak
 and does not move it.
 
