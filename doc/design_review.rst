@@ -579,3 +579,99 @@ specification and the RTL.
      - None needed. Tags travel with each RE, and the top-level checker
        checks every tag.
      - every top-level test
+
+Fifth review: plateau centre from the smoothed power
+----------------------------------------------------
+
+The plateau centre changed from the middle of the run to the peak of the
+smoothed correlation power (DR19). One reviewer read only the requirements
+and a description of the changed rule, and checked cases on an independent
+model of the correlator. Each finding was then checked against the
+specification, the model and the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - J1
+     - With the smoothed power starting at the first sample's own power,
+       data 10 dB or more stronger than S just before S held the run back
+       until the plateau, and the centre came 145 to 283 samples early.
+     - high
+     - The filter starts at half the first power, which is close to where a
+       filter that had followed the rising slope would be. Starting from
+       zero, as the reviewer suggested, left up to 28 samples of lateness at
+       +20 dB. The model now gives -2 to +10 samples at +20 dB and the
+       same figures as before in normal frames.
+     - ``make test-model-detect`` (+10, +13 and +20 dB) and
+       ``make test-sync-unit`` (a round with 10 to 23 dB stronger data,
+       which the previous RTL fails)
+   * - J2
+     - The normalization shift could change by 3 inside a run, beyond the
+       clamp of ±2, and the peak would then land on the rising slope.
+     - medium
+     - Not reproduced. Over an octave of S levels after silence and after
+       -10 dB data, the shift difference stayed within -2 to +1. The range
+       was widened to ±3 as a precaution, with an assertion on the power
+       bound that keeps the widened case inside 32 bits.
+     - ``make test-model-detect``
+   * - J3
+     - The width of Q and its rounding were not stated.
+     - low
+     - The synchronizer chapter states them. |P| is at most E/2, so the
+       power stays below 2^31.
+     - assertion power_bound_a in every sync and top-level simulation
+   * - J4
+     - A late echo as strong as the first path or stronger pulls the
+       centre toward the echo, so D0's first path falls before the window
+       start until R's measurement moves the window.
+     - medium
+     - None. The centre rule cannot find the first path. Listed in the known
+       issues.
+     - none
+   * - J5
+     - At 3 dB after silence the earliest centres leave R's lead at 103 to
+       110 samples, at the edge of the integer search's modelled margin.
+     - low
+     - None. Listed in the known issues (early detections).
+     - ``make test-sync-detect`` (earliest -63 over 400 trials)
+   * - J6
+     - An early centre puts the first data symbols' channel outside set 1's
+       range until R's measurement moves the window.
+     - low
+     - None. Listed in the known issues (early detections).
+     - none
+   * - J7
+     - A sample slip during S breaks the alignment of its halves and moves
+       the centre by up to about 130 samples noiseless.
+     - medium
+     - None. Slips come from the timing loop, which does not run before a
+       detection, so only a re-acquisition of a tracked carrier can see one.
+       Not checked in a directed case.
+     - none
+   * - J8
+     - The detection campaign counts any detection, including a badly timed
+       one.
+     - low
+     - None. The campaign also prints the spread of R's window and checks
+       the integer offset of every trial.
+     - ``make test-sync-detect``
+   * - J9
+     - A restart in the clock of a carrier's delayed write of Q could leave
+       a stale value.
+     - low
+     - None needed. A run opens only after the hold-off of 1,023 samples,
+       and the first sample of a run loads Q and the peak afresh.
+     - read in iw_sync_corr
+   * - J10
+     - A tone or interferer in antiphase with S can prevent detection, and
+       strong in-phase tones give false detections at 30 dB.
+     - low
+     - None. This is a property of the correlator and not of the centre
+       rule.
+     - none
