@@ -131,6 +131,15 @@ Weaknesses found and left
        30). D0's window then starts up to 6 samples into its useful part
        until R's measurement moves it. This is the noise spread of the
        centre, about 10 samples at 3 dB, which the rule does not remove.
+   * - Strong late echo at acquisition
+     - An echo as strong as the first path or stronger pulls the detection
+       centre toward the echo, so the first data symbols' first path lies
+       before the window start until R's measurement moves the window. No
+       case has such a channel.
+   * - Sample slip during S
+     - A slip inside S would move the centre by up to about 130 samples.
+       Slips come from the timing loop, which a restart clears, so none is
+       expected during a detection, but no case checks it.
    * - Early detections
      - At 3 dB SNR the centre can come up to 63 samples early, which puts
        R's window 103 samples before its useful part. The integer-offset
