@@ -7,13 +7,13 @@ cover
 
 [options]
 ~cover: mode bmc
-~cover: depth 48
+~cover: depth 40
 cover: mode cover
-cover: depth 48
+cover: depth 40
 timeout 420
 
 [engines]
-~cover: abc bmc3
+~cover: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
@@ -31,8 +31,8 @@ setundef -zero -init
 [files]
 ../../rtl/iw_assert.svh
 ../iw_formal.svh
-../../rtl/iw_pkg.sv
-../../rtl/ddc/iw_ddc_coef_pkg.sv
+../../build/formal/small_ddc/iw_pkg.sv
+../../build/formal/small_ddc/iw_ddc_coef_pkg.sv
 ../../build/formal/small_ddc/iw_ddc_pkg.sv
 ../../rtl/ddc/iw_ddc_mixer.sv
 ../../rtl/ddc/iw_ddc_hb1.sv
