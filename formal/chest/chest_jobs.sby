@@ -6,14 +6,13 @@ v3
 cover
 
 [options]
-~cover: mode bmc
-~cover: depth 24
+~cover: mode prove
 cover: mode cover
 cover: depth 24
 timeout 420
 
 [engines]
-~cover: abc bmc3
+~cover: abc pdr
 cover: smtbmc yices
 
 [script]

@@ -1,27 +1,23 @@
 [tasks]
 v0
 v1
-v2
-v3
 cover
 
 [options]
 ~cover: mode bmc
 ~cover: depth 24
 cover: mode cover
-cover: depth 24
+cover: depth 64
 timeout 420
 
 [engines]
-~cover: abc bmc3
+~cover: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-v0: read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_pkg.sv iw_chest_tables_pkg.sv iw_chest_pkg.sv iw_chest_cordic_iter.sv iw_ram_2p.sv iw_chest_meas.sv iw_chest_meas_miter.sv --top iw_chest_meas_miter -G Victim=0
-v1: read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_pkg.sv iw_chest_tables_pkg.sv iw_chest_pkg.sv iw_chest_cordic_iter.sv iw_ram_2p.sv iw_chest_meas.sv iw_chest_meas_miter.sv --top iw_chest_meas_miter -G Victim=1
-v2: read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_pkg.sv iw_chest_tables_pkg.sv iw_chest_pkg.sv iw_chest_cordic_iter.sv iw_ram_2p.sv iw_chest_meas.sv iw_chest_meas_miter.sv --top iw_chest_meas_miter -G Victim=2
-v3: read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_pkg.sv iw_chest_tables_pkg.sv iw_chest_pkg.sv iw_chest_cordic_iter.sv iw_ram_2p.sv iw_chest_meas.sv iw_chest_meas_miter.sv --top iw_chest_meas_miter -G Victim=3
-cover: read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_pkg.sv iw_chest_tables_pkg.sv iw_chest_pkg.sv iw_chest_cordic_iter.sv iw_ram_2p.sv iw_chest_meas.sv iw_chest_meas_miter.sv --top iw_chest_meas_miter -G Victim=0
+v0: read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_pkg.sv iw_chest_tables_pkg.sv iw_chest_pkg.sv iw_chest_cordic_iter.sv iw_ram_2p.sv iw_chest_meas.sv iw_chest_meas_miter.sv --top iw_chest_meas_miter -G Victim=0 -G CpSpacing=9 -G MinSymbol=16
+v1: read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_pkg.sv iw_chest_tables_pkg.sv iw_chest_pkg.sv iw_chest_cordic_iter.sv iw_ram_2p.sv iw_chest_meas.sv iw_chest_meas_miter.sv --top iw_chest_meas_miter -G Victim=1 -G CpSpacing=9 -G MinSymbol=16
+cover: read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_pkg.sv iw_chest_tables_pkg.sv iw_chest_pkg.sv iw_chest_cordic_iter.sv iw_ram_2p.sv iw_chest_meas.sv iw_chest_meas_miter.sv --top iw_chest_meas_miter -G Victim=0 -G CpSpacing=9 -G MinSymbol=16
 prep -top iw_chest_meas_miter
 memory_map
 opt_clean
@@ -31,9 +27,9 @@ setundef -zero -init
 [files]
 ../../rtl/iw_assert.svh
 ../iw_formal.svh
-../../build/formal/small_chest/iw_pkg.sv
-../../rtl/chest/iw_chest_pkg.sv
-../../rtl/chest/iw_chest_tables_pkg.sv
+../../build/formal/small_meas/iw_pkg.sv
+../../build/formal/small_meas/iw_chest_pkg.sv
+../../build/formal/small_meas/iw_chest_tables_pkg.sv
 ../../rtl/iw_ram_2p.sv
 ../../rtl/chest/iw_chest_cordic_iter.sv
 ../../rtl/chest/iw_chest_meas.sv

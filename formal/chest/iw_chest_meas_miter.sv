@@ -2,7 +2,9 @@ module iw_chest_meas_miter
   import iw_pkg::*;
   import iw_chest_pkg::*;
 #(
-    parameter int unsigned Victim = 0
+    parameter int unsigned Victim = 0,
+    parameter int unsigned CpSpacing = 39,
+    parameter int unsigned MinSymbol = NumBinsOut
 ) (
     input logic                          clk_i,
     input logic                          rst_ni,
@@ -34,14 +36,85 @@ module iw_chest_meas_miter
 
   assume property (@(posedge clk_i) rst_ni == started_q);
 
-  // carrier of the symbol being written, from the last start event of a current epoch
-  carrier_t current_q;
+  // Events in the orders the write side produces. A start carries the current epoch of its
+  // carrier, and the done event repeats the tag of the open symbol at least MinSymbol clocks later.
+  // Pilots and captures come only while a symbol is open and its carrier has not restarted.
+  localparam int unsigned AgeW = $clog2(MinSymbol + 1);
+  localparam int unsigned GapW = $clog2(CpSpacing + 1);
+
+  logic open_q;
+  sym_info_t open_info_q;
+  logic signed [WinOffW-1:0] open_offset_b_q;
+  logic [AgeW-1:0] open_age_q;
+  logic [GapW-1:0] cp_gap_q;
+  logic cp_last_q;
+
+  sym_evt_t start_m, done_m;
+  cp_evt_t cp_m;
+  capture_t capture_m;
+  rsearch_t rsearch_m;
+  ref_sum_t ref_sum_m;
+  logic open_live;
+
+  assign open_live = open_q && (open_info_q.epoch == epoch_i[open_info_q.carrier]) &&
+                     !restart_i[open_info_q.carrier];
+
+  // The unit's own input rules are read from copy a. One done event, reference sum and search
+  // result are pending at a time, no start comes while a done event is pending, and no capture
+  // comes during a copy.
+  always_comb begin
+    start_m = start_i;
+    start_m.info.epoch = epoch_i[start_i.info.carrier];
+    start_m.valid = start_i.valid && !u_a.done_pending_q;
+
+    done_m = '0;
+    done_m.valid = done_i.valid && open_live && !start_m.valid && !u_a.done_pending_q &&
+                   (open_age_q == AgeW'(MinSymbol));
+    done_m.info = open_info_q;
+
+    cp_m = cp_i;
+    cp_m.valid = cp_i.valid && open_live && !start_m.valid && !done_m.valid &&
+                 (cp_gap_q == '0);
+
+    capture_m = capture_i;
+    capture_m.valid = capture_i.valid && open_live && !start_m.valid && !done_m.valid &&
+                      !cp_last_q && !u_a.copy_active_q;
+
+    rsearch_m = rsearch_i;
+    rsearch_m.valid = rsearch_i.valid && !u_a.rsearch_q.valid;
+
+    ref_sum_m = ref_sum_i;
+    ref_sum_m.valid = ref_sum_i.valid && !u_a.ref_pending_q.valid;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      current_q <= '0;
-    end else if (start_i.valid && (start_i.info.epoch == epoch_i[start_i.info.carrier])) begin
-      current_q <= start_i.info.carrier;
+      open_q <= 1'b0;
+      open_info_q <= '0;
+      open_offset_b_q <= '0;
+      open_age_q <= '0;
+      cp_gap_q <= '0;
+      cp_last_q <= 1'b0;
+    end else begin
+      if (start_m.valid) begin
+        open_q <= !restart_i[start_m.info.carrier];
+        open_info_q <= start_m.info;
+        open_offset_b_q <= (start_m.info.carrier == VictimCarrier) ? victim_win_offset_i :
+            start_m.info.win_offset;
+      end else if (done_m.valid || !open_live) begin
+        open_q <= 1'b0;
+      end
+      if (start_m.valid) begin
+        open_age_q <= AgeW'(1);
+      end else if (open_age_q != AgeW'(MinSymbol)) begin
+        open_age_q <= open_age_q + 1'b1;
+      end
+      if (cp_m.valid) begin
+        cp_gap_q <= GapW'(CpSpacing - 1);
+      end else if (cp_gap_q != '0) begin
+        cp_gap_q <= cp_gap_q - 1'b1;
+      end
+      cp_last_q <= cp_m.valid;
     end
   end
 
@@ -51,20 +124,18 @@ module iw_chest_meas_miter
   ref_sum_t ref_sum_b;
 
   always_comb begin
-    start_b = start_i;
-    done_b = done_i;
-    cp_b = cp_i;
-    ref_sum_b = ref_sum_i;
-    if (start_i.info.carrier == VictimCarrier) begin
+    start_b = start_m;
+    done_b = done_m;
+    cp_b = cp_m;
+    ref_sum_b = ref_sum_m;
+    if (start_m.info.carrier == VictimCarrier) begin
       start_b.info.win_offset = victim_win_offset_i;
     end
-    if (done_i.info.carrier == VictimCarrier) begin
-      done_b.info.win_offset = victim_win_offset_i;
-    end
-    if (current_q == VictimCarrier) begin
+    done_b.info.win_offset = open_offset_b_q;
+    if (open_info_q.carrier == VictimCarrier) begin
       cp_b.data = victim_cp_data_i;
     end
-    if (ref_sum_i.carrier == VictimCarrier) begin
+    if (ref_sum_m.carrier == VictimCarrier) begin
       ref_sum_b.re = victim_sum_re_i;
       ref_sum_b.im = victim_sum_im_i;
     end
@@ -80,12 +151,12 @@ module iw_chest_meas_miter
       .rst_ni     (rst_ni),
       .restart_i  (restart_i),
       .epoch_i    (epoch_i),
-      .start_i    (start_i),
-      .done_i     (done_i),
-      .cp_i       (cp_i),
-      .capture_i  (capture_i),
-      .rsearch_i  (rsearch_i),
-      .ref_sum_i  (ref_sum_i),
+      .start_i    (start_m),
+      .done_i     (done_m),
+      .cp_i       (cp_m),
+      .capture_i  (capture_m),
+      .rsearch_i  (rsearch_m),
+      .ref_sum_i  (ref_sum_m),
       .done_o     (done_a),
       .rsearch_o  (rsearch_a),
       .meas_o     (meas_a),
@@ -100,8 +171,8 @@ module iw_chest_meas_miter
       .start_i    (start_b),
       .done_i     (done_b),
       .cp_i       (cp_b),
-      .capture_i  (capture_i),
-      .rsearch_i  (rsearch_i),
+      .capture_i  (capture_m),
+      .rsearch_i  (rsearch_m),
       .ref_sum_i  (ref_sum_b),
       .done_o     (done_out_b),
       .rsearch_o  (rsearch_b),
@@ -137,7 +208,8 @@ module iw_chest_meas_miter
   `IW_PROVE(meas_isolated_p, !meas_other || (meas_a == meas_b))
   `IW_PROVE(meas_noise_isolated_p, noise_same)
 
-  // a measurement of another carrier leaves
-  cover property (@(posedge clk_i) rst_ni && meas_other);
+  // a measurement of another carrier leaves, from a reference sum and from a pair of symbols
+  cover property (@(posedge clk_i) rst_ni && meas_other && meas_a.from_ref);
+  cover property (@(posedge clk_i) rst_ni && meas_other && !meas_a.from_ref);
 
 endmodule

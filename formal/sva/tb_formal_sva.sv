@@ -198,6 +198,57 @@ module tb_formal_sva;
       .victim_sum_im_i    (meas_victim_sum_im)
   );
 
+  // chest engine
+  carrier_cfg_t [NumCarriers-1:0]             engine_cfg;
+  epoch_t       [NumCarriers-1:0]             engine_epoch;
+  logic         [NumCarriers-1:0][NoiseW-1:0] engine_noise;
+  logic                                       engine_job_valid;
+  job_t                                       engine_job;
+  meta_t        [            1:0]             engine_meta;
+  stamp_t       [            1:0]             engine_stamp;
+  logic                                       engine_slot_valid;
+  logic                                       engine_read_phase = 1'b0;
+  logic         [   SymWordW-1:0]             engine_ram_rdata;
+  cplx_t                                      engine_table_rdata;
+  logic         [   DataIdxW-1:0]             engine_victim_data_index;
+  logic signed  [    WinOffW-1:0]             engine_victim_win_offset;
+  bin_shift_t                                 engine_victim_bin_shift;
+  logic         [            1:0]             engine_victim_interp_set;
+  logic         [   DataIdxW-1:0]             engine_victim_n_data;
+  logic         [     NoiseW-1:0]             engine_victim_noise;
+  meta_t        [            1:0]             engine_victim_meta;
+  stamp_t       [            1:0]             engine_victim_stamp;
+  logic         [   SymWordW-1:0]             engine_victim_ram_rdata;
+  cplx_t                                      engine_victim_table_rdata;
+
+  iw_chest_engine_miter #(
+      .Victim(3)
+  ) u_engine (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .cfg_i                (engine_cfg),
+      .epoch_i              (engine_epoch),
+      .noise_var_i          (engine_noise),
+      .job_valid_i          (engine_job_valid),
+      .job_i                (engine_job),
+      .meta_i               (engine_meta),
+      .stamp_i              (engine_stamp),
+      .slot_valid_i         (engine_slot_valid),
+      .ram_read_phase_i     (engine_read_phase),
+      .ram_rdata_i          (engine_ram_rdata),
+      .table_rdata_i        (engine_table_rdata),
+      .victim_data_index_i  (engine_victim_data_index),
+      .victim_win_offset_i  (engine_victim_win_offset),
+      .victim_bin_shift_i   (engine_victim_bin_shift),
+      .victim_interp_set_i  (engine_victim_interp_set),
+      .victim_n_data_i      (engine_victim_n_data),
+      .victim_noise_var_i   (engine_victim_noise),
+      .victim_meta_i        (engine_victim_meta),
+      .victim_stamp_i       (engine_victim_stamp),
+      .victim_ram_rdata_i   (engine_victim_ram_rdata),
+      .victim_table_rdata_i (engine_victim_table_rdata)
+  );
+
   // csr carrier
   logic         [         7:0] csr_offset;
   logic                        csr_write;
@@ -356,7 +407,7 @@ module tb_formal_sva;
     meas_restart = {rare(12), rare(12), rare(12), rare(12)};
     meas_epoch = epoch_q;
     meas_start = sym_evt_t'(pool[0+:$bits(sym_evt_t)]);
-    meas_start.valid = rare(6);
+    meas_start.valid = rare(9);
     meas_start.info.epoch = epoch_q[meas_start.info.carrier];
     meas_done = sym_evt_t'(pool[100+:$bits(sym_evt_t)]);
     meas_done.valid = rare(6);
@@ -375,12 +426,36 @@ module tb_formal_sva;
     meas_victim_win_offset = pool[540+:WinOffW];
     meas_victim_sum_re = pool[560+:CordicW];
     meas_victim_sum_im = pool[600+:CordicW];
-    // the unit's input rules, read from copy a: one reference sum, done event and search result
-    // pending at a time, and no capture during a copy
-    if (u_meas.u_a.ref_pending_q.valid) meas_ref_sum.valid = 1'b0;
-    if (u_meas.u_a.done_pending_q) meas_done.valid = 1'b0;
-    if (u_meas.u_a.rsearch_q.valid) meas_rsearch.valid = 1'b0;
-    if (u_meas.u_a.copy_active_q) meas_capture.valid = 1'b0;
+
+    // jobs of all carriers and both kinds, most of them with a valid slot
+    pool = fresh();
+    engine_read_phase = !engine_read_phase;
+    engine_epoch = epoch_q;
+    for (int c = 0; c < NumCarriers; c++) begin
+      engine_cfg[c] = '0;
+      engine_cfg[c].interp_set = pool[c*2+:2];
+      engine_cfg[c].n_data = DataIdxW'(4 + pool[8+c*4+:4]);
+      engine_noise[c] = pool[32+c*NoiseW+:NoiseW];
+    end
+    engine_job_valid = rare(3);
+    engine_job = job_t'(pool[200+:$bits(job_t)]);
+    engine_job.ref_job = rare(2);
+    engine_job.epoch = epoch_q[engine_job.carrier];
+    engine_meta = pool[260+:$bits(engine_meta)];
+    engine_stamp = pool[330+:$bits(engine_stamp)];
+    engine_slot_valid = !rare(3);
+    engine_ram_rdata = pool[360+:SymWordW];
+    engine_table_rdata = cplx_t'(pool[430+:$bits(cplx_t)]);
+    engine_victim_data_index = pool[470+:DataIdxW];
+    engine_victim_win_offset = pool[480+:WinOffW];
+    engine_victim_bin_shift = pool[500+:BinShiftW];
+    engine_victim_interp_set = pool[506+:2];
+    engine_victim_n_data = DataIdxW'(4 + pool[508+:4]);
+    engine_victim_noise = pool[520+:NoiseW];
+    engine_victim_meta = pool[560+:$bits(engine_victim_meta)];
+    engine_victim_stamp = pool[630+:$bits(engine_victim_stamp)];
+    engine_victim_ram_rdata = pool[670+:SymWordW];
+    engine_victim_table_rdata = cplx_t'(pool[740+:$bits(cplx_t)]);
 
     pool = fresh();
     csr_offset = {2'b00, pool[0+:4], 2'b00};
@@ -411,6 +486,7 @@ module tb_formal_sva;
   int unsigned write_other = 0;
   int unsigned jobs_other = 0;
   int unsigned meas_other = 0;
+  int unsigned engine_other = 0;
   int unsigned csr_restarts = 0;
   int unsigned eq_beats = 0;
 
@@ -421,6 +497,7 @@ module tb_formal_sva;
       write_other <= write_other + 32'(u_write.word_other);
       jobs_other <= jobs_other + 32'(u_jobs.job_other);
       meas_other <= meas_other + 32'(u_meas.meas_other);
+      engine_other <= engine_other + 32'(u_engine.re_other);
       csr_restarts <= csr_restarts + 32'(u_csr.restart);
       eq_beats <= eq_beats + 32'(u_eq.beat);
     end
@@ -445,8 +522,8 @@ module tb_formal_sva;
     end
     $display("MEASURED formal-sva ddc_other=%0d corr_other=%0d write_other=%0d jobs_other=%0d",
              ddc_other, corr_other, write_other, jobs_other);
-    $display("MEASURED formal-sva meas_other=%0d csr_restarts=%0d eq_beats=%0d", meas_other,
-             csr_restarts, eq_beats);
+    $display("MEASURED formal-sva meas_other=%0d engine_other=%0d csr_restarts=%0d eq_beats=%0d",
+             meas_other, engine_other, csr_restarts, eq_beats);
     $display("RESULT test-formal-sva PASS");
     $finish;
   end
