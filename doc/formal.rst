@@ -40,7 +40,16 @@ counter and all other control inputs are shared.
 
 Registers without a reset start at zero in both copies (setundef -zero -init
 after memory_map). Otherwise the two copies would start from different data
-and differ for reasons that have nothing to do with isolation.
+and differ for reasons that have nothing to do with isolation. The engine
+harness is the exception described below.
+
+Several units are proved at a reduced size. Copies of the packages with
+narrower words, fewer carriers, shorter symbols or fewer CORDIC iterations are
+made by sed and awk rules in the formal.mk of the unit's folder, under
+build/formal/small_<unit>/, and every rule fails when its pattern is not found.
+The RTL of the unit is read unchanged. A reduced proof keeps the control
+structure of the unit, and the text below each job names what the reduction
+leaves out.
 
 .. list-table::
    :header-rows: 1
@@ -71,14 +80,46 @@ and differ for reasons that have nothing to do with isolation.
        memory writes and pilot table writes of other carriers
      - full width
      - smtbmc bitwuzla, bmc 48
+   * - formal-ddc-whole-v<n>
+     - iw_ddc
+     - valid, data, plan, restart
+     - sample_o in the slots of other carriers, carrier always
+     - reduced, see below
+     - smtbmc bitwuzla, bmc 40
+   * - formal-chest-jobs-v<n>
+     - iw_chest_jobs
+     - data index, window offset, bin shift and phase of the victim's done
+       events, shift of its search results
+     - queue head of other carriers, head valid and queue maximum always,
+       lookups of other carriers
+     - reduced tag widths, four queue entries
+     - abc pdr, unbounded
+   * - formal-chest-meas-v0, v1
+     - iw_chest_meas
+     - continual-pilot values, window offsets, reference sums
+     - done events, measurements and noise variances of other carriers,
+       valid bits and search results always
+     - reduced, two carriers
+     - smtbmc bitwuzla, bmc 24
+   * - formal-chest-engine-v0, v1
+     - iw_chest_engine
+     - job payload, settings, noise variance, lookups, memory words
+     - REs, reference sums and pilot table accesses of other carriers, job
+       and memory timing always
+     - reduced, two carriers
+     - smtbmc bitwuzla, bmc 20
 
-The whole iw_ddc has a miter too (formal-ddc-whole-v<n>, formal/ddc), in
-which copy b takes valid, data, plan and restart of the victim from its own
-inputs and sample_o is compared in the slots of other carriers. It reads a
-copy of iw_ddc_pkg in which SettleClocks is Latency + 2 (37 clocks) instead of
-133, made by a sed rule in formal/ddc/formal.mk, so that outputs are released
-within a short depth. It does not finish in the time limit and is not in
-FORMAL_JOBS (see What is not proved).
+The whole iw_ddc (formal-ddc-whole-v<n>) reads copies of iw_pkg,
+iw_ddc_coef_pkg and iw_ddc_pkg with 4-bit input samples, 8-bit first-halfband
+words and output samples, a mixer CORDIC of four stages (the first four angles
+of its table instead of 18) and a settling time of Latency + 2, 23 clocks,
+instead of 133. The slot counter, the run counters, the restart line, the
+output register and the structure of the mixers and both halfbands are those
+of the design. Outputs are released from clock 25 on, so the depth of 40
+covers four samples of every carrier. The reduction leaves out faults that
+need full word lengths, all 18 CORDIC stages or the full settling time, for
+example a run counter that overflows before 133. The shared halfband is
+proved at full width by formal-ddc-hb2-v<n>.
 
 The correlator proof reads a copy of iw_pkg in which FftN is 4 and FftLog2 is
 2, made by a sed rule in formal/sync/formal.mk, so that the running sums,
@@ -97,6 +138,95 @@ timing are shared by the two copies, so a fault in which the mere timing of
 one carrier's symbols disturbs another is outside that proof. The harness
 reads info_now inside iw_chest_write for the carrier of the continual-pilot
 outputs.
+
+The queue proof (formal-chest-jobs-v<n>) reads a copy of iw_pkg with 2-bit
+frames and epochs, 4-bit window offsets and phases and 3-bit bin shifts, and
+a copy of iw_chest_pkg with a job queue of four entries instead of eight. The
+seven lookup carriers of the unit are driven with one carrier, as the engine
+drives them, and the engine pops only a valid head. abc pdr closes the proof
+for every depth. The reduction leaves out faults that only show with wider
+tag fields, for example a frame comparison that looks at more than the
+lowest bit, or with more than four queued jobs. The pointers still wrap and
+the queue still fills.
+
+The measurement harness (formal-chest-meas-v<n>) gives iw_chest_meas only
+event orders that the write side and the unit's input rules allow. It keeps
+the tag of the last start event and the two copies' window offsets of it.
+
+* A start event carries the current epoch of its carrier, because the write
+  side accepts only bins of the current epoch. A restart between the bin and
+  the event, two clocks, is left out.
+* A done event repeats the tag of the open symbol, the last one started, and
+  comes at least MinSymbol clocks after its start. The symbol closes with its
+  done event, a new start, or a restart or epoch change of its carrier.
+* Continual pilots and R captures come only while a symbol is open, never in
+  the clock of a start or a done event, and pilots at least CpSpacing clocks
+  apart. No capture follows a pilot in the next clock.
+* The input rules that iw_chest_meas asserts: no start and no done event
+  while a done event is pending, no reference sum while one is pending, no
+  search result while one is waiting, and no capture during a copy to the
+  previous pilots. The harness reads these flags from copy a by name
+  (done_pending_q, ref_pending_q, rsearch_q, copy_active_q).
+
+The harness masks the valid bits of its inputs by these rules, so the same
+rules hold in simulation. At full size MinSymbol is 777, the bins of a
+symbol, and CpSpacing is 39, the least distance of two continual pilots. The
+proof reads copies of the packages with two carriers (tasks v0 and v1), 2-bit
+frames and epochs, 4-bit window offsets, phases and samples, 3-bit bin shifts,
+12-bit CORDIC and noise words, 14-bit energies, 8-bit continual-pilot store
+addresses and a CORDIC of one iteration instead of 16, and sets MinSymbol to
+16 and CpSpacing to 9. With one iteration a measurement takes at most about
+twelve clocks after its done event leaves the pilot pipeline, so a symbol of 16 clocks
+still outlasts the measurement of the one before it, as 777 bins outlast it
+at full size. Nine clocks is the spacing that the shared multiplier of the
+unit needs. The reduction leaves out faults that need full word lengths,
+more than two carriers or the full iteration count.
+
+BMC reaches 24 clocks in the time limit. That covers the start, done event
+and finish of a first symbol, the measurement from a reference sum and the
+path of a search result. A measurement from a pair of symbols and a noise update
+need about 50 clocks at this size and are not reached. abc pdr was tried for
+an unbounded proof and did not close in the time limit (see What is not
+proved).
+
+Without the minimum symbol length the reduced proof fails at clock 34. A
+restart of the carrier whose done event is pending clears the pending flag
+while the finish states still run. A start and, one clock later, a done
+event of another carrier then finish with the first carrier's pair noise,
+which enters the other carrier's noise estimate. At full size the done event
+of the next symbol comes more than 700 clocks later, so this order cannot
+occur there.
+The engine harness (formal-chest-engine-v<n>) holds two copies of
+iw_chest_engine. Copy b differs in the data of the victim: the data index,
+window offset and bin shift of its jobs, its interpolation set, symbol count
+and noise variance, the phases, window offsets and stamps returned by its
+lookups, and the symbol and pilot memory words read for it one clock after
+their address. Slot validity, epochs, job kinds and carriers are shared, so
+both copies serve the same jobs at the same times. The engine serves one job
+at a time by design, so a victim's job that delays the next job of another
+carrier is outside the proof. The properties state that the pops, reference
+starts, symbol memory reads and valid bits are identical, and that the REs,
+reference sums, pilot table reads and pilot table writes of other carriers
+are identical.
+
+Unlike the other harnesses, the engine registers without a reset start from
+free values that differ between the two copies (setundef -zero -init is
+applied to the harness only). They stand for the data that earlier jobs of
+the victim left behind, so each job in the proof follows any such history.
+Registers with a reset, the valid bits of the pipelines among them, start
+from reset, so a job that follows the end of a victim's job before its
+pipelines have drained is covered only by simulation.
+
+The proof reads copies of the packages with two carriers, 12 active
+subcarriers (DC at 6), 4-bit samples, the tag widths of the queue proof,
+12-bit CORDIC and noise words, 16-bit reference sums and a CORDIC of one
+iteration, so that a data job lasts about 45 clocks. The FIR pipeline still
+takes 20 clocks from the start of a run to the first RE, and BMC reaches only
+20 clocks in the time limit. That depth covers the pop, the checks, the
+lookups and the setup of a job, the first pilot table reads of a data job
+and the first pilot table writes of a reference job. It does not reach an RE,
+a reference sum or the end of a job. ``make test-formal-sva`` checks the same
+miter at full size over whole jobs.
 
 Transform scheduler
 -------------------
@@ -330,18 +460,18 @@ clocks. Restarts, epoch changes and plan changes are rare, so that carriers
 run long enough for their outputs to be released, and the write side gets
 whole symbols of bins in order with gaps, now and then cut short. The run
 prints how often each harness saw an output of a carrier other than the
-victim. With seed 1 these were 90,937 DDC samples, 147,291 correlator rows,
-44,833 symbol memory writes, 18,283 queue heads, 454 measurements, 25
-restarts and 142,068 output beats, and every check held.
+victim. With seed 1 these were 88,952 DDC samples, 147,260 correlator rows,
+40,169 symbol memory writes, 18,043 queue heads, 485 measurements, 105,984
+engine REs, 28 restarts and 141,924 output beats, and every check held.
 
-The measurement harness gets its events under the input rules that
-iw_chest_meas asserts: one reference sum, one done event and one search
-result pending at a time, and no R capture during a copy to the previous
-pilots. The testbench reads the pending flags from copy a. Without these
-rules, meas_isolated_a failed after about 37,000 clocks with seed 1, soon
-after a reference sum of another carrier arrived while the victim's was
-pending, which the unit does not allow. The proof harness does not state
-these rules yet, because they are stated on registers of the unit.
+The measurement and engine harnesses run there with their full-size
+parameters. The measurement harness masks its events by the rules given
+above, with MinSymbol 777 and CpSpacing 39, and the testbench starts a symbol
+once in about 512 clocks so that many symbols reach their length. The engine
+harness gets jobs of all carriers and both kinds, with random memory words,
+lookups and settings. Its registers without a reset start at zero in both
+copies there, so in simulation the history of a job is that of the earlier
+jobs of the run.
 
 .. list-table::
    :header-rows: 1
@@ -362,6 +492,9 @@ these rules yet, because they are stated on registers of the unit.
      - ``make test-formal-sva``
    * - meas_timing_same_a, meas_done_isolated_a, meas_isolated_a,
        meas_noise_isolated_a (iw_chest_meas_miter)
+     - ``make test-formal-sva``
+   * - engine_timing_same_a, engine_read_isolated_a, engine_write_isolated_a,
+       engine_re_isolated_a, engine_sum_isolated_a (iw_chest_engine_miter)
      - ``make test-formal-sva``
    * - restart_spacing_a, restart_served_a, epoch_steps_a, cfg_held_a,
        flight_count_a, gap_set_a (iw_csr_carrier_prove)
@@ -485,48 +618,37 @@ What is not proved
   proved to a bound only. The chest write depth does not reach the end of a
   symbol (777 bins), so the done event and the slot wrap after five symbols
   are not covered.
-* Isolation of the whole iw_ddc is not proved. With the 420 s limit,
-  formal-ddc-whole-v1 spent the whole time reading and preparing the two
-  copies (178 s of processor time on the shared host) and never started its
-  engine. In an earlier run with 1,500 s allowed, abc bmc3 stalled at clock
-  39, two clocks after the reduced settling time. Only the shared halfband is
-  proved. The mixer and the first halfband are separate instances per
-  carrier. ``make test-formal-sva`` checks the same miter at the full
-  settling time in simulation.
-* The correlator was tried unbounded with its helper properties at 4-point
-  and 2-point symbols (yices, 3-induction) and without them (abc pdr). The
-  induction step failed or ran out of time, and BMC past about 22 clocks
-  grows too slow for the time limit.
-* The scheduler was tried unbounded at transform length 4 with abc pdr, which
+* One attempt each was made for an unbounded form with abc pdr, stopped by
+  the 420 s limit of a job on a host shared with other builds (load average
+  about 25 to 33 on eight cores). The write side (formal-chest-write-v1)
+  proved one of its five properties and had not closed the others. The
+  shared halfband (formal-ddc-hb2-v1) spent most of the time preparing its
+  model and returned no result. The scheduler at transform length 2 and the
+  correlator at 4-point symbols with its helper properties did not converge.
+  No strengthening invariants were written for these attempts.
+* The correlator was also tried earlier with its helper properties at 4-point
+  and 2-point symbols (yices, 3-induction). The induction step failed or ran
+  out of time, and BMC past about 22 clocks grows too slow for the time
+  limit.
+* The scheduler was tried earlier at transform length 4 with abc pdr, which
   had not converged after three minutes. BMC at length 8 to 64 clocks took
   about 11 minutes with yices and more than five with abc, and at length 4 to
   40 clocks more than five minutes, so the CI jobs use lengths 2 and 4 to
   the depths above. They do not reach a second symbol at length 4.
-* iw_chest_jobs and iw_chest_meas have isolation harnesses
-  (formal-chest-jobs-v<n>, formal-chest-meas-v<n>) that read a copy of iw_pkg
-  with 2-bit frames and epochs, 4-bit window offsets and phases and 3-bit bin
-  shifts. They run on their own and are not in FORMAL_JOBS. In copy b of the
-  queue harness the data index, window offset, bin shift and phase of the
-  victim's done events and the shift of its search results differ. In the
-  measurement harness its continual-pilot values, window offsets and
-  reference sums differ.
-* formal-chest-jobs-v1 reached clock 4 of 24 in the 420 s limit with abc
-  bmc3 and stopped there. Earlier runs with abc and with yices stalled at
-  clock 3.
-* formal-chest-meas-v1 fails at clock 11. A done event of another carrier
-  arrives while the victim's symbol is current, and the pilot energy of the
-  victim's symbol enters that carrier's noise estimate. The write side sends a
-  symbol's done event after that symbol's start event and with its tag, so
-  the harness must tie done events to the current symbol, and state the
-  input rules that the simulation obeys, before the proof means anything.
-  The proof stays open.
-* iw_chest_engine has no isolation harness. A job covers the 768 active
-  subcarriers of a symbol, so a job of the victim followed by a job of
-  another carrier lies far beyond any depth that runs here, and the pilot
-  tables of iw_chest_tables_pkg are written for 768 subcarriers, so a copy of
-  the package with fewer cannot simply be made. Since the queue harness,
-  which is smaller, did not get past clock 4, no engine harness was
-  written.
+* The whole iw_ddc, iw_chest_meas and iw_chest_engine are proved to a bound
+  and at a reduced size only, with the reductions and depths given under
+  Isolation of carriers. At full size the whole iw_ddc had stalled at clock
+  39 of abc bmc3 with 1,500 s allowed. The queue proof is unbounded but at
+  reduced tag widths and queue depth.
+* The measurement proof was tried unbounded with abc pdr, which did not
+  close within 420 s on the shared host, nor within @@MEAS_PDR@@.
+  Measurements from pairs of symbols and noise updates are therefore checked
+  only in simulation.
+* The engine proof does not reach an RE, a reference sum or the end of a
+  job, and a job that follows a victim's job before the pipelines have
+  drained is left to simulation. A fault in which a victim's job delays
+  another carrier's job is outside the proof, because the engine serves one
+  job at a time.
 * The framer, derotator, integer offset search and loops of iw_sync have no
   proof.
 * Delivery of data values through the output buffer is not proved, because

@@ -31,6 +31,6 @@ setundef -zero -init
 ../../rtl/iw_assert.svh
 ../iw_formal.svh
 ../../build/formal/small_chest/iw_pkg.sv
-../../rtl/chest/iw_chest_pkg.sv
+../../build/formal/small_chest/iw_chest_pkg.sv
 ../../rtl/chest/iw_chest_jobs.sv
 iw_chest_jobs_miter.sv

@@ -11,6 +11,7 @@ CHEST_FORMAL_EXTRA := formal-chest-jobs-cover formal-chest-meas-cover formal-che
 
 CHEST_FORMAL_BUILD := $(BUILD)/formal/chest
 CHEST_FORMAL_PKG := $(IW_ROOT)/build/formal/small_chest/iw_pkg.sv
+CHEST_QUEUE_PKG := $(IW_ROOT)/build/formal/small_chest/iw_chest_pkg.sv
 
 .PHONY: $(CHEST_FORMAL_JOBS) $(CHEST_JOBS_JOBS) $(CHEST_MEAS_JOBS) $(CHEST_ENGINE_JOBS) \
   $(CHEST_FORMAL_EXTRA)
@@ -24,6 +25,12 @@ $(CHEST_FORMAL_PKG): $(IW_ROOT)/rtl/iw_pkg.sv
 	grep -q 'FrameW = 2;' $@ && grep -q 'WinOffW = 4;' $@ && grep -q 'PhaseW = 4;' $@ \
 	  && grep -q 'EpochW = 2;' $@ && grep -q 'BinShiftW = 3;' $@
 
+# and a job queue of four entries instead of eight
+$(CHEST_QUEUE_PKG): $(IW_ROOT)/rtl/chest/iw_chest_pkg.sv
+	mkdir -p $(dir $@)
+	sed -e 's/QueueDepth = 8;/QueueDepth = 4;/' -e 's/QueuePtrW = 3;/QueuePtrW = 2;/' $< > $@
+	grep -q 'QueueDepth = 4;' $@ && grep -q 'QueuePtrW = 2;' $@
+
 # write side, two copies differing in the bins of carrier v<n>, bmc depth 48
 $(CHEST_FORMAL_JOBS): formal-chest-write-%:
 	mkdir -p $(CHEST_FORMAL_BUILD)
@@ -33,7 +40,7 @@ $(CHEST_FORMAL_JOBS): formal-chest-write-%:
 	  echo "RESULT formal-chest-write-$* PASS"; else echo "RESULT formal-chest-write-$* FAIL"; exit 1; fi
 
 # job queue, copies differing in the payload of carrier v<n>, unbounded by abc pdr
-$(CHEST_JOBS_JOBS) formal-chest-jobs-cover: formal-chest-jobs-%: $(CHEST_FORMAL_PKG)
+$(CHEST_JOBS_JOBS) formal-chest-jobs-cover: formal-chest-jobs-%: $(CHEST_FORMAL_PKG) $(CHEST_QUEUE_PKG)
 	mkdir -p $(CHEST_FORMAL_BUILD)
 	cd $(IW_ROOT)/formal/chest && sby -f -d $(CHEST_FORMAL_BUILD)/jobs_$* chest_jobs.sby $* \
 	  > $(CHEST_FORMAL_BUILD)/jobs_$*.log 2>&1; rc=$$?; tail -3 $(CHEST_FORMAL_BUILD)/jobs_$*.log; \
