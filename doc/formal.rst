@@ -28,6 +28,10 @@ A proof is unbounded where the tables say induction or pdr. A bounded proof
 (bmc) shows that no property fails within the stated number of clocks from
 reset and says nothing about later clocks.
 
+Cover tasks that show that a harness reaches the outputs it compares
+(formal-ddc-whole-cover, formal-chest-jobs-cover, formal-chest-meas-cover and
+formal-chest-engine-cover) are not in the list and run on their own.
+
 Isolation of carriers
 ---------------------
 
@@ -35,8 +39,9 @@ Isolation is shown with a miter. A harness holds two copies of the unit whose
 inputs are identical except for those of one carrier, the victim, which each
 copy takes from its own free inputs. The properties state that every output
 that belongs to another carrier is identical in the two copies. The victim is
-a parameter, so each unit has one task per carrier (v0 to v3), and the slot
-counter and all other control inputs are shared.
+a parameter, so each unit has one task per carrier (v0 to v3, or v0 and v1
+where a reduced proof has two carriers), and the slot counter and all other
+control inputs are shared.
 
 Registers without a reset start at zero in both copies (setundef -zero -init
 after memory_map). Otherwise the two copies would start from different data
@@ -46,10 +51,10 @@ harness is the exception described below.
 Several units are proved at a reduced size. Copies of the packages with
 narrower words, fewer carriers, shorter symbols or fewer CORDIC iterations are
 made by sed and awk rules in the formal.mk of the unit's folder, under
-build/formal/small_<unit>/, and every rule fails when its pattern is not found.
-The RTL of the unit is read unchanged. A reduced proof keeps the control
-structure of the unit, and the text below each job names what the reduction
-leaves out.
+build/formal/small_<unit>/, and every rule fails when its pattern is not
+found. The RTL of the unit is read unchanged. A reduced proof keeps the
+control structure of the unit, and the text below each job names what the
+reduction leaves out.
 
 .. list-table::
    :header-rows: 1
@@ -115,11 +120,12 @@ words and output samples, a mixer CORDIC of four stages (the first four angles
 of its table instead of 18) and a settling time of Latency + 2, 23 clocks,
 instead of 133. The slot counter, the run counters, the restart line, the
 output register and the structure of the mixers and both halfbands are those
-of the design. Outputs are released from clock 25 on, so the depth of 40
-covers four samples of every carrier. The reduction leaves out faults that
-need full word lengths, all 18 CORDIC stages or the full settling time, for
-example a run counter that overflows before 133. The shared halfband is
-proved at full width by formal-ddc-hb2-v<n>.
+of the design. Outputs are released from clock 25 on (formal-ddc-whole-cover
+reaches a valid sample of another carrier there), so the depth of 40 covers
+four samples of every carrier. The reduction leaves out faults that need full
+word lengths, all 18 CORDIC stages or the full settling time, for example a
+run counter that overflows before 133. The shared halfband is proved at full
+width by formal-ddc-hb2-v<n>.
 
 The correlator proof reads a copy of iw_pkg in which FftN is 4 and FftLog2 is
 2, made by a sed rule in formal/sync/formal.mk, so that the running sums,
@@ -169,25 +175,26 @@ the tag of the last start event and the two copies' window offsets of it.
   (done_pending_q, ref_pending_q, rsearch_q, copy_active_q).
 
 The harness masks the valid bits of its inputs by these rules, so the same
-rules hold in simulation. At full size MinSymbol is 777, the bins of a
-symbol, and CpSpacing is 39, the least distance of two continual pilots. The
-proof reads copies of the packages with two carriers (tasks v0 and v1), 2-bit
-frames and epochs, 4-bit window offsets, phases and samples, 3-bit bin shifts,
-12-bit CORDIC and noise words, 14-bit energies, 8-bit continual-pilot store
-addresses and a CORDIC of one iteration instead of 16, and sets MinSymbol to
-16 and CpSpacing to 9. With one iteration a measurement takes at most about
-twelve clocks after its done event leaves the pilot pipeline, so a symbol of 16 clocks
-still outlasts the measurement of the one before it, as 777 bins outlast it
-at full size. Nine clocks is the spacing that the shared multiplier of the
-unit needs. The reduction leaves out faults that need full word lengths,
-more than two carriers or the full iteration count.
+rules hold in simulation. At full size MinSymbol is 777, the bins of a symbol,
+and CpSpacing is 39, the least distance of two continual pilots. The proof
+reads copies of the packages with two carriers (tasks v0 and v1), 2-bit frames
+and epochs, 4-bit window offsets, phases and samples, 3-bit bin shifts, 12-bit
+CORDIC and noise words, 14-bit energies, 8-bit continual-pilot store addresses
+and a CORDIC of one iteration instead of 16, and sets MinSymbol to 16 and
+CpSpacing to 9. With one iteration a measurement takes at most about twelve
+clocks after its done event leaves the pilot pipeline, so a symbol of 16
+clocks still outlasts the measurement of the one before it, as 777 bins
+outlast it at full size. Nine clocks is the spacing that the shared multiplier
+of the unit needs. The reduction leaves out faults that need full word
+lengths, more than two carriers or the full iteration count.
 
-BMC reaches 24 clocks in the time limit. That covers the start, done event
-and finish of a first symbol, the measurement from a reference sum and the
-path of a search result. A measurement from a pair of symbols and a noise update
-need about 50 clocks at this size and are not reached. abc pdr was tried for
-an unbounded proof and did not close in the time limit (see What is not
-proved).
+BMC reaches 24 clocks in the time limit. That covers the start, done event and
+finish of a first symbol, the measurement from a reference sum and the path of
+a search result. A measurement from a pair of symbols and a noise update are
+not reached. The cover task (formal-chest-meas-cover, outside the list)
+reaches a measurement of another carrier from a reference sum at clock 8 and
+one from a pair of symbols at clock 41. abc pdr was tried for an unbounded
+proof and did not close in the time limit (see What is not proved).
 
 Without the minimum symbol length the reduced proof fails at clock 34. A
 restart of the carrier whose done event is pending clears the pending flag
@@ -196,6 +203,7 @@ event of another carrier then finish with the first carrier's pair noise,
 which enters the other carrier's noise estimate. At full size the done event
 of the next symbol comes more than 700 clocks later, so this order cannot
 occur there.
+
 The engine harness (formal-chest-engine-v<n>) holds two copies of
 iw_chest_engine. Copy b differs in the data of the victim: the data index,
 window offset and bin shift of its jobs, its interpolation set, symbol count
@@ -223,10 +231,11 @@ subcarriers (DC at 6), 4-bit samples, the tag widths of the queue proof,
 iteration, so that a data job lasts about 45 clocks. The FIR pipeline still
 takes 20 clocks from the start of a run to the first RE, and BMC reaches only
 20 clocks in the time limit. That depth covers the pop, the checks, the
-lookups and the setup of a job, the first pilot table reads of a data job
-and the first pilot table writes of a reference job. It does not reach an RE,
-a reference sum or the end of a job. ``make test-formal-sva`` checks the same
-miter at full size over whole jobs.
+lookups and the setup of a job, the first pilot table reads of a data job and
+the first pilot table writes of a reference job. It does not reach an RE, a
+reference sum or the end of a job. formal-chest-engine-cover reaches a pilot
+table read and a pilot table write of another carrier at clock 12. ``make
+test-formal-sva`` checks the same miter at full size over whole jobs.
 
 Transform scheduler
 -------------------
@@ -520,11 +529,12 @@ inside the units, have no separate simulation form.
 Results
 -------
 
-One run of ``make formal`` with eight jobs at once passed all 24 jobs in
-352 s of wall time. The host was shared with other builds at a load average
-of about 45 on its eight cores, so every job had a fraction of a core and
-the wall times below are pessimistic. The processor time is that of the
-job's tools, which is close to the wall time of the job on an idle core.
+One run of ``make formal`` with eight jobs at once passed all 38 jobs in
+475 s of wall time. The host was shared with other builds at a load average
+of about 25 to 30 on its eight cores, and one more proof of this chapter ran
+beside it, so every job had a fraction of a core and the wall times below
+are pessimistic. The processor time is that of the job's tools, which is
+close to the wall time of the job on an idle core.
 
 .. list-table::
    :header-rows: 1
@@ -535,55 +545,79 @@ job's tools, which is close to the wall time of the job on an idle core.
      - Processor time (s)
    * - formal-ddc-hb2-v0 .. v3
      - pass
-     - 319 to 339
-     - 157 to 167
+     - 215 to 225
+     - 123 to 130
+   * - formal-ddc-whole-v0 .. v3
+     - pass
+     - 173 to 184
+     - 98 to 103
    * - formal-sync-corr-v0 .. v3
      - pass
-     - 61 to 97
-     - 33 to 47
+     - 51 to 65
+     - 36 to 49
    * - formal-chest-write-v0 .. v3
      - pass
-     - 163 to 185
-     - 81 to 91
+     - 158 to 172
+     - 90 to 96
+   * - formal-chest-jobs-v0 .. v3
+     - pass (pdr)
+     - 79 to 103
+     - 45 to 53
+   * - formal-chest-meas-v0, v1
+     - pass
+     - 74 to 77
+     - 43
+   * - formal-chest-engine-v0, v1
+     - pass
+     - 88 to 90
+     - 50 to 52
    * - formal-fft-sched-bmc2
      - pass
-     - 121
-     - 62
+     - 82
+     - 64
    * - formal-fft-sched-bmc4
      - pass
-     - 28
+     - 24
      - 14
    * - formal-fft-sched-cover2
      - reached
-     - 12
+     - 10
      - 6
    * - formal-fe-unfold
      - pass (induction)
-     - 21
-     - 14
+     - 26
+     - 15
    * - formal-fe-exact
      - pass
-     - 32
+     - 27
      - 15
    * - formal-fe-decay
      - pass
-     - 15
+     - 14
      - 7
+   * - formal-fe-decay-single
+     - pass
+     - 8
+     - 4
+   * - formal-fe-single
+     - pass
+     - 17
+     - 10
    * - formal-csr-carrier
      - pass (induction)
      - 4
      - 2
    * - formal-eq-buffer-prove
      - pass (induction)
-     - 2
+     - 3
      - 1
    * - formal-eq-buffer-prove_full
      - pass (induction)
-     - 10
+     - 9
      - 5
    * - formal-eq-buffer-order
      - pass
-     - 72
+     - 66
      - 38
    * - formal-eq-buffer-cover
      - reached
@@ -591,17 +625,18 @@ job's tools, which is close to the wall time of the job on an idle core.
      - 2
    * - equiv-fe-m27
      - pass
-     - 121
-     - 58
+     - 101
+     - 56
 
-The processor times add up to about 1,390 s, and the longest job took
-167 s. On eight idle cores ``make formal`` therefore takes about three
-minutes, and on two cores about twelve at these figures. Processor time
-measured under load runs high. The halfband jobs took 82 to 94 s of wall
-time on an idle host before, against 157 to 167 s of processor time here.
-An earlier run with limits of 300 s and 420 s stopped the four halfband jobs
-at step 82 to 87 of 96 under a load average of 50 to 64, which is why the
-limits are 420 s and 480 s.
+The processor times add up to about 2,070 s, and the longest job took
+130 s of processor time. On eight idle cores ``make formal`` therefore takes
+about five minutes. An earlier run with limits of 300 s and 420 s stopped the
+four halfband jobs at step 82 to 87 of 96 under a load average of 50 to 64,
+which is why the limits are 420 s and 480 s. At eight queue entries the pdr
+jobs of the queue took 277 to 340 s of wall time beside four to six other
+proofs at a load average of about 30, and v0 was stopped at 420 s. At four
+entries v0 took 211 s under the same conditions. The time of pdr varies more
+from run to run than that of BMC, so these jobs have the smallest margin.
 
 equiv-chest-m11 and equiv-sync-m16 are in FORMAL_JOBS but not in the list of
 ``make formal`` (FORMAL_OUTSIDE_CI in the top Makefile). Each runs eqy with

@@ -87,8 +87,7 @@ module iw_chest_engine_miter
       table_victim_q <= 1'b0;
     end else begin
       ram_victim_q   <= ram_re_a && (ram_addr_a[RamCarrierAt+:CarrierW] == VictimCarrier);
-      table_victim_q <= table_re_a &&
-          (table_raddr_a[TableCarrierAt+:CarrierW] == VictimCarrier);
+      table_victim_q <= table_re_a && (table_raddr_a[TableCarrierAt+:CarrierW] == VictimCarrier);
     end
   end
 
@@ -102,7 +101,7 @@ module iw_chest_engine_miter
     if (job_i.carrier == VictimCarrier) begin
       job_b.data_index = victim_data_index_i;
       job_b.win_offset = victim_win_offset_i;
-      job_b.bin_shift = victim_bin_shift_i;
+      job_b.bin_shift  = victim_bin_shift_i;
     end
     meta_b = meta_i;
     if (look_carrier_b[LookMetaPhase0] == VictimCarrier) begin
@@ -124,7 +123,7 @@ module iw_chest_engine_miter
     if (look_carrier_b[LookStamp1] == VictimCarrier) begin
       stamp_b[1] = victim_stamp_i[1];
     end
-    ram_rdata_b = ram_victim_q ? victim_ram_rdata_i : ram_rdata_i;
+    ram_rdata_b   = ram_victim_q ? victim_ram_rdata_i : ram_rdata_i;
     table_rdata_b = table_victim_q ? victim_table_rdata_i : table_rdata_i;
   end
 
@@ -209,24 +208,22 @@ module iw_chest_engine_miter
   assign sum_other = ref_sum_a.valid && (ref_sum_a.carrier != VictimCarrier);
 
   `IW_CHECK(engine_timing_same_a, timing_same)
-  `IW_CHECK(engine_read_isolated_a,
-            read_other |-> ((table_re_a == table_re_b) &&
-                            (!table_re_a || (table_raddr_a == table_raddr_b))))
-  `IW_CHECK(engine_write_isolated_a,
-            write_other |-> ((table_we_a == table_we_b) &&
-                             (!table_we_a || ((table_waddr_a == table_waddr_b) &&
-                                              (table_wdata_a == table_wdata_b)))))
+  `IW_CHECK(
+      engine_read_isolated_a,
+      read_other |-> ((table_re_a == table_re_b) && (!table_re_a || (table_raddr_a == table_raddr_b))))
+  `IW_CHECK(
+      engine_write_isolated_a,
+      write_other |-> ((table_we_a == table_we_b) && (!table_we_a || ((table_waddr_a == table_waddr_b) && (table_wdata_a == table_wdata_b)))))
   `IW_CHECK(engine_re_isolated_a, re_other |-> (re_a == re_b))
   `IW_CHECK(engine_sum_isolated_a, sum_other |-> (ref_sum_a == ref_sum_b))
 
   `IW_PROVE(engine_timing_same_p, timing_same)
-  `IW_PROVE(engine_read_isolated_p,
-            !read_other || ((table_re_a == table_re_b) &&
-                            (!table_re_a || (table_raddr_a == table_raddr_b))))
-  `IW_PROVE(engine_write_isolated_p,
-            !write_other || ((table_we_a == table_we_b) &&
-                             (!table_we_a || ((table_waddr_a == table_waddr_b) &&
-                                              (table_wdata_a == table_wdata_b)))))
+  `IW_PROVE(
+      engine_read_isolated_p,
+      !read_other || ((table_re_a == table_re_b) && (!table_re_a || (table_raddr_a == table_raddr_b))))
+  `IW_PROVE(
+      engine_write_isolated_p,
+      !write_other || ((table_we_a == table_we_b) && (!table_we_a || ((table_waddr_a == table_waddr_b) && (table_wdata_a == table_wdata_b)))))
   `IW_PROVE(engine_re_isolated_p, !re_other || (re_a == re_b))
   `IW_PROVE(engine_sum_isolated_p, !sum_other || (ref_sum_a == ref_sum_b))
 

@@ -73,8 +73,7 @@ module iw_chest_meas_miter
     done_m.info = open_info_q;
 
     cp_m = cp_i;
-    cp_m.valid = cp_i.valid && open_live && !start_m.valid && !done_m.valid &&
-                 (cp_gap_q == '0);
+    cp_m.valid = cp_i.valid && open_live && !start_m.valid && !done_m.valid && (cp_gap_q == '0);
 
     capture_m = capture_i;
     capture_m.valid = capture_i.valid && open_live && !start_m.valid && !done_m.valid &&

@@ -224,29 +224,29 @@ module tb_formal_sva;
   iw_chest_engine_miter #(
       .Victim(3)
   ) u_engine (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .cfg_i                (engine_cfg),
-      .epoch_i              (engine_epoch),
-      .noise_var_i          (engine_noise),
-      .job_valid_i          (engine_job_valid),
-      .job_i                (engine_job),
-      .meta_i               (engine_meta),
-      .stamp_i              (engine_stamp),
-      .slot_valid_i         (engine_slot_valid),
-      .ram_read_phase_i     (engine_read_phase),
-      .ram_rdata_i          (engine_ram_rdata),
-      .table_rdata_i        (engine_table_rdata),
-      .victim_data_index_i  (engine_victim_data_index),
-      .victim_win_offset_i  (engine_victim_win_offset),
-      .victim_bin_shift_i   (engine_victim_bin_shift),
-      .victim_interp_set_i  (engine_victim_interp_set),
-      .victim_n_data_i      (engine_victim_n_data),
-      .victim_noise_var_i   (engine_victim_noise),
-      .victim_meta_i        (engine_victim_meta),
-      .victim_stamp_i       (engine_victim_stamp),
-      .victim_ram_rdata_i   (engine_victim_ram_rdata),
-      .victim_table_rdata_i (engine_victim_table_rdata)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cfg_i               (engine_cfg),
+      .epoch_i             (engine_epoch),
+      .noise_var_i         (engine_noise),
+      .job_valid_i         (engine_job_valid),
+      .job_i               (engine_job),
+      .meta_i              (engine_meta),
+      .stamp_i             (engine_stamp),
+      .slot_valid_i        (engine_slot_valid),
+      .ram_read_phase_i    (engine_read_phase),
+      .ram_rdata_i         (engine_ram_rdata),
+      .table_rdata_i       (engine_table_rdata),
+      .victim_data_index_i (engine_victim_data_index),
+      .victim_win_offset_i (engine_victim_win_offset),
+      .victim_bin_shift_i  (engine_victim_bin_shift),
+      .victim_interp_set_i (engine_victim_interp_set),
+      .victim_n_data_i     (engine_victim_n_data),
+      .victim_noise_var_i  (engine_victim_noise),
+      .victim_meta_i       (engine_victim_meta),
+      .victim_stamp_i      (engine_victim_stamp),
+      .victim_ram_rdata_i  (engine_victim_ram_rdata),
+      .victim_table_rdata_i(engine_victim_table_rdata)
   );
 
   // csr carrier
@@ -407,6 +407,7 @@ module tb_formal_sva;
     meas_restart = {rare(12), rare(12), rare(12), rare(12)};
     meas_epoch = epoch_q;
     meas_start = sym_evt_t'(pool[0+:$bits(sym_evt_t)]);
+    // rare starts, so that many symbols last the 777 clocks the harness asks before a done event
     meas_start.valid = rare(9);
     meas_start.info.epoch = epoch_q[meas_start.info.carrier];
     meas_done = sym_evt_t'(pool[100+:$bits(sym_evt_t)]);
