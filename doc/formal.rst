@@ -159,9 +159,14 @@ The measurement harness (formal-chest-meas-v<n>) gives iw_chest_meas only
 event orders that the write side and the unit's input rules allow. It keeps
 the tag of the last start event and the two copies' window offsets of it.
 
-* A start event carries the current epoch of its carrier, because the write
-  side accepts only bins of the current epoch. A restart between the bin and
-  the event, two clocks, is left out.
+* Restarts of a carrier are at least RestartSpacing clocks apart, and its
+  epoch steps by one in the clock of each restart. formal-csr-carrier proves
+  both for the carrier control (restart_spacing_p, epoch_steps_p), so the
+  harness makes the epochs itself and has no epoch input.
+* A start event carries the current epoch of its carrier and one of the
+  three symbol kinds, because the write side accepts only bins of the
+  current epoch. A restart between the bin and the event, two clocks, is
+  left out.
 * A done event repeats the tag of the open symbol, the last one started, and
   comes at least MinSymbol clocks after its start. The symbol closes with its
   done event, a new start, or a restart or epoch change of its carrier.
@@ -176,17 +181,18 @@ the tag of the last start event and the two copies' window offsets of it.
 
 The harness masks the valid bits of its inputs by these rules, so the same
 rules hold in simulation. At full size MinSymbol is 777, the bins of a symbol,
-and CpSpacing is 39, the least distance of two continual pilots. The proof
-reads copies of the packages with two carriers (tasks v0 and v1), 2-bit frames
-and epochs, 4-bit window offsets, phases and samples, 3-bit bin shifts, 12-bit
-CORDIC and noise words, 14-bit energies, 8-bit continual-pilot store addresses
-and a CORDIC of one iteration instead of 16, and sets MinSymbol to 16 and
-CpSpacing to 9. With one iteration a measurement takes at most about twelve
-clocks after its done event leaves the pilot pipeline, so a symbol of 16
-clocks still outlasts the measurement of the one before it, as 777 bins
-outlast it at full size. Nine clocks is the spacing that the shared multiplier
-of the unit needs. The reduction leaves out faults that need full word
-lengths, more than two carriers or the full iteration count.
+CpSpacing is 39, the least distance of two continual pilots, and
+RestartSpacing is 4,608. The proof reads copies of the packages with two
+carriers (tasks v0 and v1), 2-bit frames and epochs, 4-bit window offsets,
+phases and samples, 3-bit bin shifts, 12-bit CORDIC and noise words, 14-bit
+energies, 8-bit continual-pilot store addresses and a CORDIC of one iteration
+instead of 16, and sets MinSymbol to 16, CpSpacing to 9 and RestartSpacing to
+32. With one iteration a measurement takes at most about twelve clocks after
+its done event leaves the pilot pipeline, so a symbol of 16 clocks still
+outlasts the measurement of the one before it, as 777 bins outlast it at full
+size. Nine clocks is the spacing that the shared multiplier of the unit needs.
+The reduction leaves out faults that need full word lengths, more than two
+carriers or the full iteration count.
 
 BMC reaches 24 clocks in the time limit. That covers the start, done event and
 finish of a first symbol, the measurement from a reference sum and the path of
@@ -198,11 +204,16 @@ proof and did not close in the time limit (see What is not proved).
 
 Without the minimum symbol length the reduced proof fails at clock 34. A
 restart of the carrier whose done event is pending clears the pending flag
-while the finish states still run. A start and, one clock later, a done
-event of another carrier then finish with the first carrier's pair noise,
-which enters the other carrier's noise estimate. At full size the done event
-of the next symbol comes more than 700 clocks later, so this order cannot
-occur there.
+while the finish states still run. A start and, one clock later, a done event
+of another carrier then finish with the first carrier's pair noise, which
+enters the other carrier's noise estimate. With free restarts and epochs, abc
+pdr found a second order at clock 75. Four restarts in four clocks bring the
+2-bit epoch of the restarted carrier back to the value of its flushed done
+event, so the finish states accept it, with the pair flag that a start of the
+victim has just set. Both orders need events closer than the system allows. At
+full size the done event of the next symbol comes more than 700 clocks after
+the start, and restarts are 4,608 clocks apart with 4-bit epochs, against
+three finish states.
 
 The engine harness (formal-chest-engine-v<n>) holds two copies of
 iw_chest_engine. Copy b differs in the data of the victim: the data index,
@@ -470,7 +481,7 @@ run long enough for their outputs to be released, and the write side gets
 whole symbols of bins in order with gaps, now and then cut short. The run
 prints how often each harness saw an output of a carrier other than the
 victim. With seed 1 these were 88,952 DDC samples, 147,260 correlator rows,
-40,169 symbol memory writes, 18,043 queue heads, 485 measurements, 105,984
+40,169 symbol memory writes, 18,043 queue heads, 487 measurements, 105,984
 engine REs, 28 restarts and 141,924 output beats, and every check held.
 
 The measurement and engine harnesses run there with their full-size
@@ -529,12 +540,15 @@ inside the units, have no separate simulation form.
 Results
 -------
 
-One run of ``make formal`` with eight jobs at once passed all 38 jobs in
-475 s of wall time. The host was shared with other builds at a load average
-of about 25 to 30 on its eight cores, and one more proof of this chapter ran
-beside it, so every job had a fraction of a core and the wall times below
-are pessimistic. The processor time is that of the job's tools, which is
-close to the wall time of the job on an idle core.
+One run of ``make formal`` with eight jobs at once passed all 38 jobs in 475 s
+of wall time. The host was shared with other builds at a load average of about
+25 to 30 on its eight cores, and one more proof of this chapter ran beside it,
+so every job had a fraction of a core and the wall times below are
+pessimistic. The processor time is that of the job's tools, which is close to
+the wall time of the job on an idle core. The measurement jobs were run again
+on their own after the restart and epoch rules of their harness were added,
+beside four other proofs at a load average of about 25, and their row gives
+that run.
 
 .. list-table::
    :header-rows: 1
@@ -565,8 +579,8 @@ close to the wall time of the job on an idle core.
      - 45 to 53
    * - formal-chest-meas-v0, v1
      - pass
-     - 74 to 77
-     - 43
+     - 168 to 175
+     - 50
    * - formal-chest-engine-v0, v1
      - pass
      - 88 to 90

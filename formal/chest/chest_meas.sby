@@ -15,9 +15,9 @@ timeout 420
 cover: smtbmc yices
 
 [script]
-v0: read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_pkg.sv iw_chest_tables_pkg.sv iw_chest_pkg.sv iw_chest_cordic_iter.sv iw_ram_2p.sv iw_chest_meas.sv iw_chest_meas_miter.sv --top iw_chest_meas_miter -G Victim=0 -G CpSpacing=9 -G MinSymbol=16
-v1: read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_pkg.sv iw_chest_tables_pkg.sv iw_chest_pkg.sv iw_chest_cordic_iter.sv iw_ram_2p.sv iw_chest_meas.sv iw_chest_meas_miter.sv --top iw_chest_meas_miter -G Victim=1 -G CpSpacing=9 -G MinSymbol=16
-cover: read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_pkg.sv iw_chest_tables_pkg.sv iw_chest_pkg.sv iw_chest_cordic_iter.sv iw_ram_2p.sv iw_chest_meas.sv iw_chest_meas_miter.sv --top iw_chest_meas_miter -G Victim=0 -G CpSpacing=9 -G MinSymbol=16
+v0: read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_pkg.sv iw_chest_tables_pkg.sv iw_chest_pkg.sv iw_chest_cordic_iter.sv iw_ram_2p.sv iw_chest_meas.sv iw_chest_meas_miter.sv --top iw_chest_meas_miter -G Victim=0 -G CpSpacing=9 -G MinSymbol=16 -G RestartSpacing=32
+v1: read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_pkg.sv iw_chest_tables_pkg.sv iw_chest_pkg.sv iw_chest_cordic_iter.sv iw_ram_2p.sv iw_chest_meas.sv iw_chest_meas_miter.sv --top iw_chest_meas_miter -G Victim=1 -G CpSpacing=9 -G MinSymbol=16 -G RestartSpacing=32
+cover: read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_pkg.sv iw_chest_tables_pkg.sv iw_chest_pkg.sv iw_chest_cordic_iter.sv iw_ram_2p.sv iw_chest_meas.sv iw_chest_meas_miter.sv --top iw_chest_meas_miter -G Victim=0 -G CpSpacing=9 -G MinSymbol=16 -G RestartSpacing=32
 prep -top iw_chest_meas_miter
 memory_map
 opt_clean

@@ -4,12 +4,12 @@ module iw_chest_meas_miter
 #(
     parameter int unsigned Victim = 0,
     parameter int unsigned CpSpacing = 39,
-    parameter int unsigned MinSymbol = NumBinsOut
+    parameter int unsigned MinSymbol = NumBinsOut,
+    parameter int unsigned RestartSpacing = 4608
 ) (
     input logic                          clk_i,
     input logic                          rst_ni,
     input logic        [NumCarriers-1:0] restart_i,
-    input epoch_t      [NumCarriers-1:0] epoch_i,
     input sym_evt_t                      start_i,
     input sym_evt_t                      done_i,
     input cp_evt_t                       cp_i,
@@ -37,10 +37,42 @@ module iw_chest_meas_miter
   assume property (@(posedge clk_i) rst_ni == started_q);
 
   // Events in the orders the write side produces. A start carries the current epoch of its
-  // carrier, and the done event repeats the tag of the open symbol at least MinSymbol clocks later.
+  // carrier and a symbol kind of the framer, and the done event repeats the tag of the open symbol at least MinSymbol clocks later.
   // Pilots and captures come only while a symbol is open and its carrier has not restarted.
   localparam int unsigned AgeW = $clog2(MinSymbol + 1);
   localparam int unsigned GapW = $clog2(CpSpacing + 1);
+
+  // Restarts of a carrier are at least RestartSpacing clocks apart, and its epoch steps by one in
+  // the clock of each restart, as formal-csr-carrier proves for the carrier control.
+  localparam int unsigned SpacingW = $clog2(RestartSpacing + 1);
+
+  logic [NumCarriers-1:0] restart;
+  logic [NumCarriers-1:0][SpacingW-1:0] restart_gap_q;
+  epoch_t [NumCarriers-1:0] epoch_q;
+  epoch_t [NumCarriers-1:0] epoch;
+
+  always_comb begin
+    for (int c = 0; c < NumCarriers; c++) begin
+      restart[c] = restart_i[c] && (restart_gap_q[c] == '0);
+      epoch[c]   = epoch_q[c] + epoch_t'(restart[c]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_gap_q <= '0;
+      epoch_q <= '0;
+    end else begin
+      epoch_q <= epoch;
+      for (int c = 0; c < NumCarriers; c++) begin
+        if (restart[c]) begin
+          restart_gap_q[c] <= SpacingW'(RestartSpacing - 1);
+        end else if (restart_gap_q[c] != '0) begin
+          restart_gap_q[c] <= restart_gap_q[c] - 1'b1;
+        end
+      end
+    end
+  end
 
   logic open_q;
   sym_info_t open_info_q;
@@ -56,16 +88,16 @@ module iw_chest_meas_miter
   ref_sum_t ref_sum_m;
   logic open_live;
 
-  assign open_live = open_q && (open_info_q.epoch == epoch_i[open_info_q.carrier]) &&
-                     !restart_i[open_info_q.carrier];
+  assign open_live = open_q && (open_info_q.epoch == epoch[open_info_q.carrier]) &&
+                     !restart[open_info_q.carrier];
 
   // The unit's own input rules are read from copy a. One done event, reference sum and search
   // result are pending at a time, no start comes while a done event is pending, and no capture
   // comes during a copy.
   always_comb begin
     start_m = start_i;
-    start_m.info.epoch = epoch_i[start_i.info.carrier];
-    start_m.valid = start_i.valid && !u_a.done_pending_q;
+    start_m.info.epoch = epoch[start_i.info.carrier];
+    start_m.valid = start_i.valid && (start_i.info.kind != sym_kind_e'(2'd3)) && !u_a.done_pending_q;
 
     done_m = '0;
     done_m.valid = done_i.valid && open_live && !start_m.valid && !u_a.done_pending_q &&
@@ -96,7 +128,7 @@ module iw_chest_meas_miter
       cp_last_q <= 1'b0;
     end else begin
       if (start_m.valid) begin
-        open_q <= !restart_i[start_m.info.carrier];
+        open_q <= !restart[start_m.info.carrier];
         open_info_q <= start_m.info;
         open_offset_b_q <= (start_m.info.carrier == VictimCarrier) ? victim_win_offset_i :
             start_m.info.win_offset;
@@ -148,8 +180,8 @@ module iw_chest_meas_miter
   iw_chest_meas u_a (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .restart_i  (restart_i),
-      .epoch_i    (epoch_i),
+      .restart_i  (restart),
+      .epoch_i    (epoch),
       .start_i    (start_m),
       .done_i     (done_m),
       .cp_i       (cp_m),
@@ -165,8 +197,8 @@ module iw_chest_meas_miter
   iw_chest_meas u_b (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .restart_i  (restart_i),
-      .epoch_i    (epoch_i),
+      .restart_i  (restart),
+      .epoch_i    (epoch),
       .start_i    (start_b),
       .done_i     (done_b),
       .cp_i       (cp_b),

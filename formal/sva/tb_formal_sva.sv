@@ -167,7 +167,6 @@ module tb_formal_sva;
 
   // chest measurement
   logic        [NumCarriers-1:0] meas_restart;
-  epoch_t      [NumCarriers-1:0] meas_epoch;
   sym_evt_t                      meas_start;
   sym_evt_t                      meas_done;
   cp_evt_t                       meas_cp;
@@ -185,7 +184,6 @@ module tb_formal_sva;
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .restart_i          (meas_restart),
-      .epoch_i            (meas_epoch),
       .start_i            (meas_start),
       .done_i             (meas_done),
       .cp_i               (meas_cp),
@@ -405,24 +403,22 @@ module tb_formal_sva;
 
     pool = fresh();
     meas_restart = {rare(12), rare(12), rare(12), rare(12)};
-    meas_epoch = epoch_q;
     meas_start = sym_evt_t'(pool[0+:$bits(sym_evt_t)]);
     // rare starts, so that many symbols last the 777 clocks the harness asks before a done event
     meas_start.valid = rare(9);
-    meas_start.info.epoch = epoch_q[meas_start.info.carrier];
     meas_done = sym_evt_t'(pool[100+:$bits(sym_evt_t)]);
     meas_done.valid = rare(6);
-    meas_done.info.epoch = epoch_q[meas_done.info.carrier];
     meas_cp = cp_evt_t'(pool[200+:$bits(cp_evt_t)]);
     meas_cp.valid = pool[240];
     meas_capture = capture_t'(pool[250+:$bits(capture_t)]);
     meas_capture.valid = rare(5);
     meas_rsearch = rsearch_t'(pool[300+:$bits(rsearch_t)]);
     meas_rsearch.valid = rare(8);
-    meas_rsearch.epoch = epoch_q[meas_rsearch.carrier];
+    // the measurement harness makes its own epochs
+    meas_rsearch.epoch = u_meas.epoch[meas_rsearch.carrier];
     meas_ref_sum = ref_sum_t'(pool[350+:$bits(ref_sum_t)]);
     meas_ref_sum.valid = rare(8);
-    meas_ref_sum.epoch = epoch_q[meas_ref_sum.carrier];
+    meas_ref_sum.epoch = u_meas.epoch[meas_ref_sum.carrier];
     meas_victim_cp_data = cplx_t'(pool[500+:32]);
     meas_victim_win_offset = pool[540+:WinOffW];
     meas_victim_sum_re = pool[560+:CordicW];
