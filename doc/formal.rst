@@ -199,7 +199,7 @@ finish of a first symbol, the measurement from a reference sum and the path of
 a search result. A measurement from a pair of symbols and a noise update are
 not reached. The cover task (formal-chest-meas-cover, outside the list)
 reaches a measurement of another carrier from a reference sum at clock 8 and
-one from a pair of symbols at clock 41. abc pdr was tried for an unbounded
+one from a pair of symbols at clock 53. abc pdr was tried for an unbounded
 proof and did not close in the time limit (see What is not proved).
 
 Without the minimum symbol length the reduced proof fails at clock 34. A
@@ -485,13 +485,14 @@ victim. With seed 1 these were 88,952 DDC samples, 147,260 correlator rows,
 engine REs, 28 restarts and 141,924 output beats, and every check held.
 
 The measurement and engine harnesses run there with their full-size
-parameters. The measurement harness masks its events by the rules given
-above, with MinSymbol 777 and CpSpacing 39, and the testbench starts a symbol
-once in about 512 clocks so that many symbols reach their length. The engine
-harness gets jobs of all carriers and both kinds, with random memory words,
-lookups and settings. Its registers without a reset start at zero in both
-copies there, so in simulation the history of a job is that of the earlier
-jobs of the run.
+parameters. The measurement harness masks its events by the rules given above,
+with MinSymbol 777, CpSpacing 39 and RestartSpacing 4,608. The testbench takes
+the epochs of its reference sums and search results from the harness and
+starts a symbol once in about 512 clocks so that many symbols reach their
+length. The engine harness gets jobs of all carriers and both kinds, with
+random memory words, lookups and settings. Its registers without a reset start
+at zero in both copies there, so in simulation the history of a job is that of
+the earlier jobs of the run.
 
 .. list-table::
    :header-rows: 1
@@ -689,10 +690,11 @@ What is not proved
   Isolation of carriers. At full size the whole iw_ddc had stalled at clock
   39 of abc bmc3 with 1,500 s allowed. The queue proof is unbounded but at
   reduced tag widths and queue depth.
-* The measurement proof was tried unbounded with abc pdr, which did not
-  close within 420 s on the shared host, nor within @@MEAS_PDR@@.
-  Measurements from pairs of symbols and noise updates are therefore checked
-  only in simulation.
+* The measurement proof was tried unbounded with abc pdr. Before the symbol
+  length, restart spacing and epoch rules were added it found the two orders
+  described under Isolation of carriers, and with them it did not close within
+  1,800 s on the shared host. Measurements from pairs of symbols and noise
+  updates are therefore checked only in simulation.
 * The engine proof does not reach an RE, a reference sum or the end of a
   job, and a job that follows a victim's job before the pipelines have
   drained is left to simulation. A fault in which a victim's job delays
