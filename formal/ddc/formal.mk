@@ -37,7 +37,8 @@ $(DDC_SMALL)/iw_ddc_coef_pkg.sv: $(IW_ROOT)/rtl/ddc/iw_ddc_coef_pkg.sv
 	  /Atan\[CordicStages\] =/ { inside = 1; count = 0; print; next } \
 	  inside && /};/ { inside = 0 } \
 	  inside { count++; if (count > 4) next; if (count == 4) sub(/,$$/, "") } { print }' $< > $@
-	grep -q 'CordicStages = 4;' $@ && test $$(grep -c '^      [0-9]*,\?$$' $@) -ge 4
+	grep -q 'CordicStages = 4;' $@ && test $$(awk '/Atan\[CordicStages\] =/ { inside = 1; next } \
+	  inside && /};/ { inside = 0 } inside { count++ } END { print count }' $@) -eq 4
 
 $(DDC_SMALL)/iw_ddc_pkg.sv: $(IW_ROOT)/rtl/ddc/iw_ddc_pkg.sv
 	mkdir -p $(dir $@)
