@@ -48,9 +48,9 @@ module iw_chest_engine_miter
 
   assume property (@(posedge clk_i) rst_ni == started_q);
 
-  // copy b differs in the data of the victim: job payload, settings, noise, lookups, symbol and
-  // pilot memory words. slot validity, epochs and job kinds are shared, so both copies serve the
-  // jobs at the same times
+  // Copy b differs in the data of the victim, which are its job payload, settings, noise,
+  // lookups and memory words. Slot validity, epochs and job kinds are shared, so both copies serve
+  // the jobs at the same times.
   logic job_pop_a, job_pop_b;
   carrier_t [LookCopies-1:0] look_carrier_a, look_carrier_b;
   logic [1:0][FrameW-1:0] look_frame_a, look_frame_b;

@@ -37,8 +37,9 @@ module iw_chest_meas_miter
   assume property (@(posedge clk_i) rst_ni == started_q);
 
   // Events in the orders the write side produces. A start carries the current epoch of its
-  // carrier and a symbol kind of the framer, and the done event repeats the tag of the open symbol at least MinSymbol clocks later.
-  // Pilots and captures come only while a symbol is open and its carrier has not restarted.
+  // carrier and a symbol kind of the framer, and the done event repeats the tag of the open
+  // symbol at least MinSymbol clocks later. Pilots and captures come only while a symbol is open
+  // and its carrier has not restarted.
   localparam int unsigned AgeW = $clog2(MinSymbol + 1);
   localparam int unsigned GapW = $clog2(CpSpacing + 1);
 
@@ -97,7 +98,8 @@ module iw_chest_meas_miter
   always_comb begin
     start_m = start_i;
     start_m.info.epoch = epoch[start_i.info.carrier];
-    start_m.valid = start_i.valid && (start_i.info.kind != sym_kind_e'(2'd3)) && !u_a.done_pending_q;
+    start_m.valid = start_i.valid && (start_i.info.kind != sym_kind_e'(2'd3)) &&
+                    !u_a.done_pending_q;
 
     done_m = '0;
     done_m.valid = done_i.valid && open_live && !start_m.valid && !u_a.done_pending_q &&
