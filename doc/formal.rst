@@ -541,15 +541,11 @@ inside the units, have no separate simulation form.
 Results
 -------
 
-One run of ``make formal`` with eight jobs at once passed all 38 jobs in 475 s
-of wall time. The host was shared with other builds at a load average of about
-25 to 30 on its eight cores, and one more proof of this chapter ran beside it,
-so every job had a fraction of a core and the wall times below are
-pessimistic. The processor time is that of the job's tools, which is close to
-the wall time of the job on an idle core. The measurement jobs were run again
-on their own after the restart and epoch rules of their harness were added,
-beside four other proofs at a load average of about 25, and their row gives
-that run.
+One run of ``make formal`` with eight jobs at once passed all 38 jobs in
+386 s of wall time. The host was shared with other builds at a load average
+of about 19 to 30 on its eight cores, so every job had a fraction of a core
+and the wall times below are pessimistic. The processor time is that of the
+job's tools, which is close to the wall time of the job on an idle core.
 
 .. list-table::
    :header-rows: 1
@@ -560,98 +556,98 @@ that run.
      - Processor time (s)
    * - formal-ddc-hb2-v0 .. v3
      - pass
-     - 215 to 225
-     - 123 to 130
+     - 204 to 207
+     - 124 to 125
    * - formal-ddc-whole-v0 .. v3
      - pass
-     - 173 to 184
-     - 98 to 103
+     - 161 to 167
+     - 97 to 101
    * - formal-sync-corr-v0 .. v3
      - pass
-     - 51 to 65
-     - 36 to 49
+     - 41 to 56
+     - 28 to 41
    * - formal-chest-write-v0 .. v3
      - pass
-     - 158 to 172
-     - 90 to 96
+     - 117 to 128
+     - 71 to 80
    * - formal-chest-jobs-v0 .. v3
      - pass (pdr)
-     - 79 to 103
-     - 45 to 53
+     - 57 to 66
+     - 33 to 38
    * - formal-chest-meas-v0, v1
      - pass
-     - 168 to 175
-     - 50
+     - 53
+     - 31 to 32
    * - formal-chest-engine-v0, v1
      - pass
-     - 88 to 90
-     - 50 to 52
+     - 62 to 66
+     - 38 to 40
    * - formal-fft-sched-bmc2
      - pass
-     - 82
-     - 64
+     - 71
+     - 43
    * - formal-fft-sched-bmc4
      - pass
-     - 24
-     - 14
+     - 21
+     - 12
    * - formal-fft-sched-cover2
      - reached
      - 10
-     - 6
+     - 5
    * - formal-fe-unfold
      - pass (induction)
-     - 26
-     - 15
+     - 22
+     - 13
    * - formal-fe-exact
      - pass
-     - 27
-     - 15
+     - 23
+     - 13
    * - formal-fe-decay
      - pass
-     - 14
-     - 7
+     - 9
+     - 5
    * - formal-fe-decay-single
      - pass
-     - 8
-     - 4
+     - 6
+     - 3
    * - formal-fe-single
      - pass
-     - 17
-     - 10
+     - 14
+     - 9
    * - formal-csr-carrier
      - pass (induction)
-     - 4
+     - 3
      - 2
    * - formal-eq-buffer-prove
      - pass (induction)
-     - 3
+     - 2
      - 1
    * - formal-eq-buffer-prove_full
      - pass (induction)
-     - 9
+     - 8
      - 5
    * - formal-eq-buffer-order
      - pass
-     - 66
-     - 38
+     - 42
+     - 24
    * - formal-eq-buffer-cover
      - reached
-     - 5
+     - 4
      - 2
    * - equiv-fe-m27
      - pass
-     - 101
-     - 56
+     - 76
+     - 45
 
-The processor times add up to about 2,070 s, and the longest job took
-130 s of processor time. On eight idle cores ``make formal`` therefore takes
-about five minutes. An earlier run with limits of 300 s and 420 s stopped the
-four halfband jobs at step 82 to 87 of 96 under a load average of 50 to 64,
-which is why the limits are 420 s and 480 s. At eight queue entries the pdr
-jobs of the queue took 277 to 340 s of wall time beside four to six other
-proofs at a load average of about 30, and v0 was stopped at 420 s. At four
-entries v0 took 211 s under the same conditions. The time of pdr varies more
-from run to run than that of BMC, so these jobs have the smallest margin.
+The processor times add up to about 1,790 s, and the longest job took 125 s of
+processor time. On eight idle cores ``make formal`` therefore takes about four
+minutes. An earlier run with limits of 300 s and 420 s stopped the four
+halfband jobs at step 82 to 87 of 96 under a load average of 50 to 64, which
+is why the limits are 420 s and 480 s. At eight queue entries the pdr jobs of
+the queue took 277 to 340 s of wall time beside four to six other proofs at a
+load average of about 30, and v0 was stopped at 420 s. At four entries v0 took
+211 s under the same conditions. The time of pdr varies more from run to run
+than that of BMC, so these jobs have the smallest margin.
 
 equiv-chest-m11 and equiv-sync-m16 are in FORMAL_JOBS but not in the list of
 ``make formal`` (FORMAL_OUTSIDE_CI in the top Makefile). Each runs eqy with
