@@ -6,14 +6,13 @@ v3
 cover
 
 [options]
-~cover: mode bmc
-~cover: depth 24
+~cover: mode prove
 cover: mode cover
 cover: depth 24
 timeout 420
 
 [engines]
-~cover: abc bmc3
+~cover: abc pdr
 cover: smtbmc yices
 
 [script]
@@ -32,6 +31,6 @@ setundef -zero -init
 ../../rtl/iw_assert.svh
 ../iw_formal.svh
 ../../build/formal/small_chest/iw_pkg.sv
-../../rtl/chest/iw_chest_pkg.sv
+../../build/formal/small_chest/iw_chest_pkg.sv
 ../../rtl/chest/iw_chest_jobs.sv
 iw_chest_jobs_miter.sv

@@ -2,12 +2,14 @@ module iw_chest_meas_miter
   import iw_pkg::*;
   import iw_chest_pkg::*;
 #(
-    parameter int unsigned Victim = 0
+    parameter int unsigned Victim = 0,
+    parameter int unsigned CpSpacing = 39,
+    parameter int unsigned MinSymbol = NumBinsOut,
+    parameter int unsigned RestartSpacing = 4608
 ) (
     input logic                          clk_i,
     input logic                          rst_ni,
     input logic        [NumCarriers-1:0] restart_i,
-    input epoch_t      [NumCarriers-1:0] epoch_i,
     input sym_evt_t                      start_i,
     input sym_evt_t                      done_i,
     input cp_evt_t                       cp_i,
@@ -34,14 +36,118 @@ module iw_chest_meas_miter
 
   assume property (@(posedge clk_i) rst_ni == started_q);
 
-  // carrier of the symbol being written, from the last start event of a current epoch
-  carrier_t current_q;
+  // Events in the orders the write side produces. A start carries the current epoch of its
+  // carrier and a symbol kind of the framer, and the done event repeats the tag of the open
+  // symbol at least MinSymbol clocks later. Pilots and captures come only while a symbol is open
+  // and its carrier has not restarted.
+  localparam int unsigned AgeW = $clog2(MinSymbol + 1);
+  localparam int unsigned GapW = $clog2(CpSpacing + 1);
+
+  // Restarts of a carrier are at least RestartSpacing clocks apart, and its epoch steps by one in
+  // the clock of each restart, as formal-csr-carrier proves for the carrier control.
+  localparam int unsigned SpacingW = $clog2(RestartSpacing + 1);
+
+  logic [NumCarriers-1:0] restart;
+  logic [NumCarriers-1:0][SpacingW-1:0] restart_gap_q;
+  epoch_t [NumCarriers-1:0] epoch_q;
+  epoch_t [NumCarriers-1:0] epoch;
+
+  always_comb begin
+    for (int c = 0; c < NumCarriers; c++) begin
+      restart[c] = restart_i[c] && (restart_gap_q[c] == '0);
+      epoch[c]   = epoch_q[c] + epoch_t'(restart[c]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      current_q <= '0;
-    end else if (start_i.valid && (start_i.info.epoch == epoch_i[start_i.info.carrier])) begin
-      current_q <= start_i.info.carrier;
+      restart_gap_q <= '0;
+      epoch_q <= '0;
+    end else begin
+      epoch_q <= epoch;
+      for (int c = 0; c < NumCarriers; c++) begin
+        if (restart[c]) begin
+          restart_gap_q[c] <= SpacingW'(RestartSpacing - 1);
+        end else if (restart_gap_q[c] != '0) begin
+          restart_gap_q[c] <= restart_gap_q[c] - 1'b1;
+        end
+      end
+    end
+  end
+
+  logic open_q;
+  sym_info_t open_info_q;
+  logic signed [WinOffW-1:0] open_offset_b_q;
+  logic [AgeW-1:0] open_age_q;
+  logic [GapW-1:0] cp_gap_q;
+  logic cp_last_q;
+
+  sym_evt_t start_m, done_m;
+  cp_evt_t cp_m;
+  capture_t capture_m;
+  rsearch_t rsearch_m;
+  ref_sum_t ref_sum_m;
+  logic open_live;
+
+  assign open_live = open_q && (open_info_q.epoch == epoch[open_info_q.carrier]) &&
+                     !restart[open_info_q.carrier];
+
+  // The unit's own input rules are read from copy a. One done event, reference sum and search
+  // result are pending at a time, no start comes while a done event is pending, and no capture
+  // comes during a copy.
+  always_comb begin
+    start_m = start_i;
+    start_m.info.epoch = epoch[start_i.info.carrier];
+    start_m.valid = start_i.valid && (start_i.info.kind != sym_kind_e'(2'd3)) &&
+                    !u_a.done_pending_q;
+
+    done_m = '0;
+    done_m.valid = done_i.valid && open_live && !start_m.valid && !u_a.done_pending_q &&
+                   (open_age_q == AgeW'(MinSymbol));
+    done_m.info = open_info_q;
+
+    cp_m = cp_i;
+    cp_m.valid = cp_i.valid && open_live && !start_m.valid && !done_m.valid && (cp_gap_q == '0);
+
+    capture_m = capture_i;
+    capture_m.valid = capture_i.valid && open_live && !start_m.valid && !done_m.valid &&
+                      !cp_last_q && !u_a.copy_active_q;
+
+    rsearch_m = rsearch_i;
+    rsearch_m.valid = rsearch_i.valid && !u_a.rsearch_q.valid;
+
+    ref_sum_m = ref_sum_i;
+    ref_sum_m.valid = ref_sum_i.valid && !u_a.ref_pending_q.valid;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+      open_info_q <= '0;
+      open_offset_b_q <= '0;
+      open_age_q <= '0;
+      cp_gap_q <= '0;
+      cp_last_q <= 1'b0;
+    end else begin
+      if (start_m.valid) begin
+        open_q <= !restart[start_m.info.carrier];
+        open_info_q <= start_m.info;
+        open_offset_b_q <= (start_m.info.carrier == VictimCarrier) ? victim_win_offset_i :
+            start_m.info.win_offset;
+      end else if (done_m.valid || !open_live) begin
+        open_q <= 1'b0;
+      end
+      if (start_m.valid) begin
+        open_age_q <= AgeW'(1);
+      end else if (open_age_q != AgeW'(MinSymbol)) begin
+        open_age_q <= open_age_q + 1'b1;
+      end
+      if (cp_m.valid) begin
+        cp_gap_q <= GapW'(CpSpacing - 1);
+      end else if (cp_gap_q != '0) begin
+        cp_gap_q <= cp_gap_q - 1'b1;
+      end
+      cp_last_q <= cp_m.valid;
     end
   end
 
@@ -51,20 +157,18 @@ module iw_chest_meas_miter
   ref_sum_t ref_sum_b;
 
   always_comb begin
-    start_b = start_i;
-    done_b = done_i;
-    cp_b = cp_i;
-    ref_sum_b = ref_sum_i;
-    if (start_i.info.carrier == VictimCarrier) begin
+    start_b = start_m;
+    done_b = done_m;
+    cp_b = cp_m;
+    ref_sum_b = ref_sum_m;
+    if (start_m.info.carrier == VictimCarrier) begin
       start_b.info.win_offset = victim_win_offset_i;
     end
-    if (done_i.info.carrier == VictimCarrier) begin
-      done_b.info.win_offset = victim_win_offset_i;
-    end
-    if (current_q == VictimCarrier) begin
+    done_b.info.win_offset = open_offset_b_q;
+    if (open_info_q.carrier == VictimCarrier) begin
       cp_b.data = victim_cp_data_i;
     end
-    if (ref_sum_i.carrier == VictimCarrier) begin
+    if (ref_sum_m.carrier == VictimCarrier) begin
       ref_sum_b.re = victim_sum_re_i;
       ref_sum_b.im = victim_sum_im_i;
     end
@@ -78,14 +182,14 @@ module iw_chest_meas_miter
   iw_chest_meas u_a (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .restart_i  (restart_i),
-      .epoch_i    (epoch_i),
-      .start_i    (start_i),
-      .done_i     (done_i),
-      .cp_i       (cp_i),
-      .capture_i  (capture_i),
-      .rsearch_i  (rsearch_i),
-      .ref_sum_i  (ref_sum_i),
+      .restart_i  (restart),
+      .epoch_i    (epoch),
+      .start_i    (start_m),
+      .done_i     (done_m),
+      .cp_i       (cp_m),
+      .capture_i  (capture_m),
+      .rsearch_i  (rsearch_m),
+      .ref_sum_i  (ref_sum_m),
       .done_o     (done_a),
       .rsearch_o  (rsearch_a),
       .meas_o     (meas_a),
@@ -95,13 +199,13 @@ module iw_chest_meas_miter
   iw_chest_meas u_b (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .restart_i  (restart_i),
-      .epoch_i    (epoch_i),
+      .restart_i  (restart),
+      .epoch_i    (epoch),
       .start_i    (start_b),
       .done_i     (done_b),
       .cp_i       (cp_b),
-      .capture_i  (capture_i),
-      .rsearch_i  (rsearch_i),
+      .capture_i  (capture_m),
+      .rsearch_i  (rsearch_m),
       .ref_sum_i  (ref_sum_b),
       .done_o     (done_out_b),
       .rsearch_o  (rsearch_b),
@@ -137,7 +241,8 @@ module iw_chest_meas_miter
   `IW_PROVE(meas_isolated_p, !meas_other || (meas_a == meas_b))
   `IW_PROVE(meas_noise_isolated_p, noise_same)
 
-  // a measurement of another carrier leaves
-  cover property (@(posedge clk_i) rst_ni && meas_other);
+  // a measurement of another carrier leaves, from a reference sum and from a pair of symbols
+  cover property (@(posedge clk_i) rst_ni && meas_other && meas_a.from_ref);
+  cover property (@(posedge clk_i) rst_ni && meas_other && !meas_a.from_ref);
 
 endmodule
