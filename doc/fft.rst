@@ -296,22 +296,22 @@ Under these rules the following properties are checked:
      - Transform length N
      - Method
      - Depth
-   * - formal-fft-sched-bmc8
-     - 8
+   * - formal-fft-sched-bmc2
+     - 2
      - bounded model check from reset
-     - 64 clocks
-   * - formal-fft-sched-bmc16
-     - 16
+     - 32 clocks
+   * - formal-fft-sched-bmc4
+     - 4
      - bounded model check from reset
-     - 80 clocks
-   * - formal-fft-sched-cover8
-     - 8
-     - cover, a symbol of every carrier is read
-     - 40 clocks
+     - 28 clocks
+   * - formal-fft-sched-cover2
+     - 2
+     - cover, a transform of every carrier starts
+     - 24 clocks
 
-At N = 8 the 64 clocks cover the first symbol of every carrier, including
-the longest wait behind the other three. At N = 16 the 80 clocks reach the
-first completions and reads only. No unbounded proof is claimed.
+At N = 2 the 32 clocks cover three and a half symbol periods, three symbols
+of every carrier. At N = 4 the 28 clocks cover one and a half symbol
+periods. No unbounded proof is claimed.
 
 The same properties are asserted in the Verilator testbench of iw_fft_sched
 (N = 16, 400,000 clocks of random traffic with restarts and stale samples)

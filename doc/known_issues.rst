@@ -97,31 +97,26 @@ Features not yet built or not yet run
        build machine. The reset check from unknown state passes on the
        iw_csr and iw_eq netlists (``make gate-x-csr``, ``make gate-x-eq``)
        and exists for no other unit.
-   * - Isolation proofs not finished
-     - The whole iw_ddc did not finish in its limit (BMC stalled at clock
-       39 with 1,500 s allowed), iw_chest_jobs reached clock 4 of 24 in
-       420 s, and the iw_chest_meas harness fails at clock 11 because it
-       lets a done event of another carrier arrive while the victim's symbol
-       is current, which the write side never does. iw_chest_engine has no
-       isolation harness. These jobs are outside ``make formal``.
+   * - Reduced isolation proofs
+     - The whole iw_ddc (BMC 40), iw_chest_meas (BMC 24) and
+       iw_chest_engine (BMC 20) are proved at reduced size and to a bound
+       only (``make formal``). The measurement depth does not reach a
+       measurement from a pair of symbols or a noise update, and the engine
+       depth does not reach an RE, a reference sum or the end of a job. An
+       unbounded attempt on the measurement did not close in 1,800 s.
    * - Bounded proofs
-     - The correlator (depth 22), the scheduler (depth 32 at transform
-       length 2 and 28 at length 4), the chest write side (48) and the
-       shared halfband (96) are proved to a bound only. Unbounded attempts
-       did not finish.
+     - The correlator (depth 22), the scheduler (32 at transform length 2
+       and 28 at length 4), the chest write side (48), the shared halfband
+       (96), the whole DDC (40), the measurement (24) and the engine (20)
+       are proved to a bound only. One unbounded attempt each for the write
+       side, the halfband, the scheduler and the correlator was stopped at
+       420 s.
    * - Equivalence runs M11 and M16 outside CI
-     - ``make equiv-chest-m11`` and ``make equiv-sync-m16`` need several
-       cores for more than the formal time limit, so they run on their own.
-       Each passed on its unit's final RTL before the units were merged and
-       was not run again after the merge.
-
-Weaknesses found and left
--------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
+     - ``make equiv-chest-m11`` (684 partitions, 327 s) and
+       ``make equiv-sync-m16`` (1,476 partitions, 696 s) need several cores
+       for longer than the formal time limit, so they run on their own.
+       Both passed on the RTL before this landing's change of the chest
+       frequency interpolation, and M11 was not run again after it.
    * - Item
      - Reason
    * - First data symbol after a late detection
@@ -166,6 +161,14 @@ Weaknesses found and left
      - The restart rule covers a reference sum that waits for the CORDIC
        but not one that is already being vectored when its carrier
        restarts. What happens to such a sum has not been checked.
+   * - Measurement restart while a done event is pending
+     - A restart of the pending carrier clears its pending flag while the
+       finish states of iw_chest_meas keep running. At reduced size the
+       proof found a done event in that window taking the wrong carrier's
+       noise (a one-clock symbol, and four restarts in four clocks wrapping
+       a 2-bit epoch). At full size symbols are 777 clocks long, restarts
+       4,608 clocks apart and epochs 4 bits wide, so it cannot happen, but
+       no assertion of the unit states these margins.
    * - Restart in the clock after a job is taken
      - Covered by reading the code only. ``make test-chest-refsum`` restarts
        a carrier while its reference job runs.
