@@ -223,8 +223,8 @@ useful part. The timing loop enters 16 of the extra 24 samples as a known
 correction at R, so the period before the first data symbol is 1,168
 samples and D0's window starts 24 samples before its useful part, as far as
 the detection can tell. R's own measurement arrives two to four symbols
-later and removes the rest of the error, including the 8 samples of lead
-that the first data symbols keep.
+later, and the next period removes the rest of the error in one step,
+including the 8 samples of lead that the first data symbols keep.
 
 The double-precision model of the rule (``make test-model-detect``) gives
 the following lateness of c, where a positive value shortens the lead of R
@@ -503,15 +503,22 @@ rho, the drift in samples per symbol, both in 32 bits with 24 fraction bits.
 - At p = 0 of every period the predicted delay tau + rho decides a window
   step s, and then tau += rho - s. With w = floor(tau + rho + 0.5), s is
   zero while -0.5 <= tau + rho < 0.5, plus or minus one (a slip) while
-  |w| < 12, and w clipped to plus or minus 96 otherwise. A positive s makes
-  the period 1,152 + s samples and moves the window s samples later. Any
-  non-zero step pulses slip_o.
-- The large steps remove the error that the first R measurement finds after
-  a detection in one period, instead of one sample per symbol. Sampling
-  drift alone never reaches twelve samples between two R measurements, so in
-  track only single slips occur, and an error under twelve samples is
-  removed by single slips on consecutive periods. A step of up to 96 samples keeps the window
-  start (p = 112) inside the next period and the FFT load within its bound,
+  |w| < 12, and w clipped to plus or minus 96 otherwise. In the first
+  period that starts after the correction of the R that follows a
+  detection has been entered, s is w clipped to plus or minus 96 whatever
+  its size. A positive s makes the period 1,152 + s samples and moves the
+  window s samples later. Any non-zero step pulses slip_o.
+- The step after the first R removes the error that its measurement finds
+  in one period, instead of one sample per symbol, so every data symbol
+  that starts after the measurement is windowed in place. The error after a
+  detection is often close to twelve samples (11 to 12 on the two-ray
+  channel), and a threshold on its size alone would let a fraction of a
+  sample, or the symbol in which the measurement arrives, decide between one
+  step and eleven slips. Sampling drift alone never reaches twelve samples
+  between two R measurements, so in track only single slips occur, and an
+  error under twelve samples from a later R is removed by single slips on
+  consecutive periods. A step of up to 96 samples keeps the window start
+  (p = 112) inside the next period and the FFT load within its bound,
   because a period of 1,056 samples is still 4,224 clocks.
 - At p = 112 of R, tau is saved as tau_R. At p = 112 of the R that follows a
   detection (the carrier is in acquire), tau and K are first raised by 16.0,
@@ -634,9 +641,10 @@ part, the integer offset check passes and the total offset
        acquire and in track, failure limits 0, 1 and 2
      - ``make test-sync-unit``
      - 16 of 16 carriers
-   * - the 16-sample step before D0, then eight single slips after an
-       8-sample R correction, on S and on R, with win_offset following every
-       step and no jump of the loop status
+   * - the 16-sample step before D0, one 8-sample step after the first R
+       correction, then eight single slips after a second 8-sample R
+       correction a period later, on S and on R, with win_offset following
+       every step and no jump of the loop status
      - ``make test-sync-unit``
      - passed
    * - at least 99 % detection at 3 dB SNR over 400 seeded trials, half of

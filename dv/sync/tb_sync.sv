@@ -207,6 +207,8 @@ module tb_sync;
   int loop_jumps[NumCarriers];
   int last_win[NumCarriers];
   int ref_meas_due[NumCarriers];
+  int ref_meas_wait[NumCarriers];
+  int settle_jumps[NumCarriers];
   int fail_pulses[NumCarriers];
   int restart_reqs[NumCarriers];
   int reqs_with_fail[NumCarriers];
@@ -256,6 +258,8 @@ module tb_sync;
       loop_jumps[c] = 0;
       last_win[c] = -1;
       ref_meas_due[c] = 0;
+      ref_meas_wait[c] = 0;
+      settle_jumps[c] = 0;
       fail_pulses[c] = 0;
       restart_reqs[c] = 0;
       reqs_with_fail[c] = 0;
@@ -394,6 +398,8 @@ module tb_sync;
         if (cause == "" && slips_seen[c] < 4)
           cause = $sformatf("%0d slips after an 8-sample correction", slips_seen[c]);
         if (cause == "" && slip_kinds[c] != 3) cause = "no slip on both S and R";
+        if (cause == "" && settle_jumps[c] != 1)
+          cause = $sformatf("%0d 8-sample steps after the first reference measurement", settle_jumps[c]);
         if (cause == "" && win_jumps[c] != 0)
           cause = $sformatf("%0d window offset jumps", win_jumps[c]);
         if (cause == "" && loop_jumps[c] != 0)
@@ -499,8 +505,11 @@ module tb_sync;
       j = (arrival - Idle - c) / 4 - FftN;
       if (sym_o.tag.first) begin
         automatic int win = int'(sym_o.tag.win_offset);
-        // a single slip, or the 16-sample step that takes out most of the detection's lead before D0
-        if (last_win[c] >= 0 && win != last_win[c] && win != last_win[c] + 256 &&
+        // a single slip, the 16-sample step that takes out most of the detection's lead before D0,
+        // or the step that takes out the first reference measurement's 8 samples at once
+        if (last_win[c] >= 0 && ref_meas_due[c] >= 2 && win == last_win[c] + 8 * 256)
+          settle_jumps[c]++;
+        else if (last_win[c] >= 0 && win != last_win[c] && win != last_win[c] + 256 &&
             !(sym_o.tag.kind == SymD && sym_o.tag.frame == 0 && sym_o.tag.data_index == 0 &&
               win == last_win[c] + 16 * 256))
           win_jumps[c]++;
@@ -578,18 +587,24 @@ module tb_sync;
     end
   end
 
-  // one reference measurement after acquisition, R's window 40 samples before the useful part, so
-  // 8 samples early once the loop's 16-sample step before D0 is taken
+  // Two reference measurements after acquisition, each reading R's window 40 samples before the
+  // useful part, so 8 samples early once the loop's 16-sample step before D0 is taken. The first is
+  // stepped out at once. The second, a period later, orders 8 more samples, which come as single
+  // slips across the next S and R.
   always @(posedge clk_i) begin
     meas_i <= '0;
     for (int c = 0; c < NumCarriers; c++) begin
-      if (ref_meas_due[c] == 1) begin
+      if (ref_meas_due[c] == 2 && ref_meas_wait[c] < 4 * SymLen) ref_meas_wait[c]++;
+      else if (ref_meas_due[c] == 2) ref_meas_due[c] = 3;
+    end
+    for (int c = 0; c < NumCarriers; c++) begin
+      if (ref_meas_due[c] == 1 || ref_meas_due[c] == 3) begin
         meas_i.valid <= 1'b1;
         meas_i.carrier <= carrier_t'(c);
         meas_i.epoch <= epoch_i[c];
         meas_i.from_ref <= 1'b1;
         meas_i.delay <= -16'sd10240;
-        ref_meas_due[c] = 2;
+        ref_meas_due[c]++;
         break;
       end
     end

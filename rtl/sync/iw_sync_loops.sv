@@ -40,6 +40,7 @@ module iw_sync_loops
 
   loop_t tau_q[NumCarriers], rho_q[NumCarriers], integ_q[NumCarriers], freq_q[NumCarriers];
   loop_t tau_ref_q[NumCarriers], jump_q[NumCarriers];
+  logic [NumCarriers-1:0] first_ref_q, settle_q;
   track_meas_t meas_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -123,6 +124,8 @@ module iw_sync_loops
         tau_ref_q[c] <= '0;
         jump_q[c]    <= '0;
       end
+      first_ref_q <= '0;
+      settle_q <= '0;
     end else begin
       for (int c = 0; c < NumCarriers; c++) begin
         loop_t step_add;
@@ -136,6 +139,7 @@ module iw_sync_loops
           meas_add = tau_term_q;
           if (term_ref_q) begin
             jump_q[c] <= jump_q[c] + tau_term_q;
+            first_ref_q[c] <= 1'b0;
           end else begin
             rho_q[c]   <= rho_q[c] + rho_term_q;
             integ_q[c] <= integ_q[c] + integ_term_q;
@@ -155,14 +159,27 @@ module iw_sync_loops
           tau_q[c] <= tau_q[c] + step_add + meas_add + DetectLead;
           jump_q[c] <= jump_q[c] + DetectLead;
           tau_ref_q[c] <= tau_q[c] + DetectLead;
+          first_ref_q[c] <= 1'b1;
         end
+
+        // The correction of the first R after a detection is stepped out in the next period whatever
+        // its size. It often lies near the coarse threshold, where a fraction of a sample would
+        // otherwise choose between one step and eleven slips.
+        if (term_valid_q && (term_carrier_q == carrier_t'(c)) && term_ref_q && first_ref_q[c]) begin
+          settle_q[c] <= 1'b1;
+        end else if (period_i.valid && (period_i.carrier == carrier_t'(c))) begin
+          settle_q[c] <= 1'b0;
+        end
+
         if (clear_i[c]) begin
-          tau_q[c]     <= '0;
-          rho_q[c]     <= '0;
-          integ_q[c]   <= '0;
-          freq_q[c]    <= '0;
-          tau_ref_q[c] <= '0;
-          jump_q[c]    <= '0;
+          tau_q[c]       <= '0;
+          rho_q[c]       <= '0;
+          integ_q[c]     <= '0;
+          freq_q[c]      <= '0;
+          tau_ref_q[c]   <= '0;
+          jump_q[c]      <= '0;
+          first_ref_q[c] <= 1'b0;
+          settle_q[c]    <= 1'b0;
         end
       end
     end
@@ -176,11 +193,12 @@ module iw_sync_loops
       predicted = tau_q[c] + rho_q[c];
       whole = (predicted + Half) >>> LoopFracW;
 
-      // single slips follow the drift, and a large error after R is stepped out at once
+      // single slips follow the drift, and a large error or the first R's correction is stepped out
+      // at once
       if (predicted >= Half) begin
         if (whole >= loop_t'(StepMax)) begin
           step_o[c] = step_t'(StepMax);
-        end else if (whole >= loop_t'(StepCoarse)) begin
+        end else if (whole >= loop_t'(StepCoarse) || settle_q[c]) begin
           step_o[c] = step_t'(whole);
         end else begin
           step_o[c] = step_t'(1);
@@ -188,7 +206,7 @@ module iw_sync_loops
       end else if (predicted < -Half) begin
         if (whole <= -loop_t'(StepMax)) begin
           step_o[c] = -step_t'(StepMax);
-        end else if (whole <= -loop_t'(StepCoarse)) begin
+        end else if (whole <= -loop_t'(StepCoarse) || settle_q[c]) begin
           step_o[c] = step_t'(whole);
         end else begin
           step_o[c] = -step_t'(1);
