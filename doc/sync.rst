@@ -513,8 +513,7 @@ rho, the drift in samples per symbol, both in 32 bits with 24 fraction bits.
   that starts after the measurement is windowed in place. The error after a
   detection is often close to twelve samples (11 to 12 on the two-ray
   channel), and a threshold on its size alone would let a fraction of a
-  sample, or the symbol in which the measurement arrives, decide between one
-  step and eleven slips. Sampling drift alone never reaches twelve samples
+  sample decide between one step and eleven slips. Sampling drift alone never reaches twelve samples
   between two R measurements, so in track only single slips occur, and an
   error under twelve samples from a later R is removed by single slips on
   consecutive periods. A step of up to 96 samples keeps the window start
