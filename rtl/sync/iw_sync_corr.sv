@@ -467,13 +467,16 @@ module iw_sync_corr
   carrier_t s12_carrier_q;
   logic [RunW-1:0] s12_pos_q;
   smooth_t s12_power_q;
-  smooth_diff_t s12_step_q;
+  smooth_diff_t smooth_diff;
+  logic signed [SmoothW-1:0] s12_step_q;
   smooth_t smooth_next;
 
   // The power is taken at the shift of the run's first sample, so that a change of the
   // normalization inside the run does not step the smoothed value.
   assign power = (2 * NormW)'(s11_lhs_q >> 2);
   assign shift_diff = open_run ? '0 : 6'(s11_shift_q) - 6'(run_shift_q[rc]);
+
+  assign smooth_diff = $signed({1'b0, power_run}) - $signed({1'b0, smooth_q[rc]});
 
   // Power stays below 2^31 because |P| <= E/2 and E' < 2^16, so the unshifted power at
   // k - k_0 = 3 fits Q without saturation.
@@ -509,13 +512,12 @@ module iw_sync_corr
       s12_carrier_q <= rc;
       s12_pos_q     <= open_run ? '0 : next_len;
       s12_power_q   <= power_run;
-      s12_step_q    <= ($signed({1'b0, power_run}) - $signed({1'b0, smooth_q[rc]})) >>> SmoothShift;
+      s12_step_q    <= SmoothW'(smooth_diff >>> SmoothShift);
     end
   end
 
   // the filter opens at half the first power, near where it would stand on a rising slope
-  assign smooth_next = s12_open_q ? (s12_power_q >> 1) :
-      smooth_q[s12_carrier_q] + SmoothW'(s12_step_q);
+  assign smooth_next = s12_open_q ? (s12_power_q >> 1) : smooth_q[s12_carrier_q] + s12_step_q;
 
   // the first sample of the largest smoothed power is the peak
   always_ff @(posedge clk_i or negedge rst_ni) begin
