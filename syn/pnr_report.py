@@ -64,6 +64,13 @@ def main():
         utilization = metric(finish_json, "finish__design__instance__utilization")
         flow_setup = metric(finish_json, "finish__timing__setup__ws")
         flow_hold = metric(finish_json, "finish__timing__hold__ws")
+
+        # the flow's worst slacks count as a cross-check only if they too are on extracted
+        # parasitics, which its final report says when it extracts
+        finish_log = read_text(logs / "6_report.log")
+        if "Falling back to global route-based estimates" in finish_log \
+                or not re.search(r"^\[INFO RCX-0045\] Extract [0-9]+ nets", finish_log, re.MULTILINE):
+            raise Missing(f"no extraction in {logs / '6_report.log'}")
     except Missing as error:
         print(f"RESULT {name} FAIL {error}")
         return 1
@@ -84,9 +91,13 @@ def main():
     for (check, corner), slack in slacks.items():
         if slack < 0:
             problems.append(f"negative {check} slack at the {corner} corner")
-    if min(slacks[check, corner] for check, corner in slacks if check == "setup") > flow_setup + 0.01 \
-            or min(slacks[check, corner] for check, corner in slacks if check == "hold") > flow_hold + 0.01:
-        problems.append("corner slacks disagree with the flow's worst slack")
+    # Both sides time 6_final.odb with the same constraints, propagated clocks and the extracted
+    # parasitics, so the worst of the two corners must equal the flow's figure to the rounding.
+    for check, flow_slack in (("setup", flow_setup), ("hold", flow_hold)):
+        corner_worst = min(slacks[check, corner] for corner in ("slow", "fast"))
+        if abs(corner_worst - flow_slack) > 0.002:
+            problems.append(f"worst {check} slack {corner_worst:.3f} ns of the corners disagrees"
+                            f" with the flow's {flow_slack:.3f} ns")
     if problems:
         print(f"RESULT {name} FAIL {', '.join(problems)}")
         return 1

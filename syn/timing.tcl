@@ -223,17 +223,36 @@ foreach group $rows {
 # whole design at both corners after layout, and its routing
 set timing_ok [expr {[llength $failing_paths] == 0}]
 if {$stage != "synth"} {
-  puts $report "setup slow worst slack [ns $worst($top)] ns"
-  foreach {name scene delay} [list "setup fast" $fast max "hold slow" $slow min "hold fast" $fast min] {
-    set path_end [lindex [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1] 0]
-    if {$path_end == "" || [$path_end is_unconstrained]} {
+  # find_timing_paths returns the worst path of each path group in the order of the groups, so
+  # the list is sorted by slack. Without the sort the first group (asynchronous, the recovery and
+  # removal checks) stood in for the whole design.
+  foreach {name scene delay} [list "setup slow" $slow max "setup fast" $fast max \
+      "hold slow" $slow min "hold fast" $fast min] {
+    set path_ends [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1 \
+      -endpoint_path_count 1 -sort_by_slack]
+    if {[llength $path_ends] == 0} {
       fail "no $name path"
     }
-    set slack [$path_end slack]
-    if {![string is double -strict $slack] || abs($slack) > 1e-6} {
-      fail "undefined $name slack"
+    set slack ""
+    foreach path_end $path_ends {
+      if {[$path_end is_unconstrained]} {
+        continue
+      }
+      set group_slack [$path_end slack]
+      set end_name [get_full_name [[$path_end path] pin]]
+      if {![string is double -strict $group_slack] || abs($group_slack) > 1e-6} {
+        fail "undefined $name slack at $end_name"
+      }
+      puts $report "$name group worst slack [ns $group_slack] ns, [$path_end check_role] at $end_name"
+      if {$slack == "" || $group_slack < $slack} {
+        set slack $group_slack
+        set worst_name "[$path_end check_role] at $end_name"
+      }
     }
-    puts "MEASURED $stage $top $name worst slack [ns $slack] ns at [get_full_name [[$path_end path] pin]]"
+    if {$slack == ""} {
+      fail "no constrained $name path"
+    }
+    puts "MEASURED $stage $top $name worst slack [ns $slack] ns, $worst_name"
     puts $report "$name worst slack [ns $slack] ns"
     if {$slack < 0} {
       set timing_ok 0
@@ -281,7 +300,9 @@ foreach group $rows {
 
 if {$timing_ok} {
   puts "RESULT $stage $top PASS no negative slack at 76.8 MHz"
-} else {
+} elseif {[llength $failing_paths] > 0} {
   puts "RESULT $stage $top FAIL [llength $failing_paths] endpoints with negative setup slack\
     at the slow corner"
+} else {
+  puts "RESULT $stage $top FAIL negative slack at the fast corner or in hold"
 }
