@@ -3,12 +3,7 @@
 module iw_gate_csr_tb;
   import iw_pkg::*;
 
-  localparam int unsigned ResetClocks = 8;
-  parameter int unsigned CheckClocks = 64;
-  parameter int unsigned ActiveClocks = 0;
-
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  `include "iw_gate_x.svh"
 
   logic [ApbAddrW-1:0] paddr = '0;
   logic psel = 1'b0;
@@ -31,8 +26,6 @@ module iw_gate_csr_tb;
   logic irq;
 
   logic [$bits({prdata, pready, pslverr, cfg, restart, epoch, gap_set, irq})-1:0] sum = '0;
-
-  always #6.51 clk = ~clk;
 
   iw_csr dut (
       .clk_i          (clk),
@@ -60,50 +53,33 @@ module iw_gate_csr_tb;
   );
 
   // control outputs; prdata_o is data, qualified by pready_o during a transfer
-  int unsigned errors = 0;
-
-  task automatic check(input string name, input logic unknown, input int unsigned clock);
-    if (unknown) begin
-      if (errors < 20) $display("ERROR %s unknown %0d clocks after reset release", name, clock);
-      errors++;
-    end
+  task automatic check_controls(input int unsigned clock);
+    check("pready_o", $isunknown(pready), clock);
+    check("pslverr_o", $isunknown(pslverr), clock);
+    check("cfg_o", $isunknown(cfg), clock);
+    check("restart_o", $isunknown(restart), clock);
+    check("epoch_o", $isunknown(epoch), clock);
+    check("gap_set_o", $isunknown(gap_set), clock);
+    check("irq_o", $isunknown(irq), clock);
   endtask
 
-  initial begin
-    repeat (ResetClocks) @(posedge clk);
-    #1 rst_n = 1'b1;
-    for (int unsigned clock = 0; clock < CheckClocks; clock++) begin
-      @(negedge clk);
-      check("pready_o", $isunknown(pready), clock);
-      check("pslverr_o", $isunknown(pslverr), clock);
-      check("cfg_o", $isunknown(cfg), clock);
-      check("restart_o", $isunknown(restart), clock);
-      check("epoch_o", $isunknown(epoch), clock);
-      check("gap_set_o", $isunknown(gap_set), clock);
-      check("irq_o", $isunknown(irq), clock);
-    end
-    $display("MEASURED gate-x-csr unknown control outputs %0d over %0d clocks after reset", errors,
-             CheckClocks);
+  task automatic fold_outputs();
+    sum = {sum[$high(sum)-1:0], sum[$high(sum)]} ^
+        {prdata, pready, pslverr, cfg, restart, epoch, gap_set, irq};
+  endtask
 
-    // Random bus and status traffic, only to measure the simulation speed. The outputs are
-    // folded into a sum that is printed, so that no simulator drops the logic as unused.
-    for (int unsigned clock = 0; clock < ActiveClocks; clock++) begin
-      @(negedge clk);
-      sum = {sum[$high(sum)-1:0], sum[$high(sum)]} ^
-          {prdata, pready, pslverr, cfg, restart, epoch, gap_set, irq};
-      paddr = ApbAddrW'($urandom);
-      psel = 1'($urandom);
-      penable = psel && 1'($urandom);
-      pwrite = 1'($urandom);
-      pwdata = $urandom;
-      plan = {NumCarriers{$urandom}};
-      sync_status = {NumCarriers{$urandom}};
-      noise_var = {NumCarriers{$urandom}};
-      events = {NumCarriers{$urandom}};
-    end
-    if (ActiveClocks > 0) $display("output sum %h after %0d active clocks", sum, ActiveClocks);
-    if (errors == 0) $display("RESULT tb PASS");
-    else $display("RESULT tb FAIL");
-    $finish;
-  end
+  // bus and status traffic
+  task automatic drive_random();
+    paddr = ApbAddrW'($urandom);
+    psel = 1'($urandom);
+    penable = psel && 1'($urandom);
+    pwrite = 1'($urandom);
+    pwdata = $urandom;
+    plan = {NumCarriers{$urandom}};
+    sync_status = {NumCarriers{$urandom}};
+    noise_var = {NumCarriers{$urandom}};
+    events = {NumCarriers{$urandom}};
+  endtask
+
+  initial run("gate-x-csr");
 endmodule
