@@ -37,7 +37,12 @@ dict for {path module} $path_module {
     lappend kept $module
   }
 }
-if {[llength $kept] == 0} {
+# a module below a unit, laid out at reduced size, may have no submodules of its own
+set units {iw_ofdm_rx}
+foreach unit $::env(IW_UNITS) {
+  lappend units iw_$unit
+}
+if {[llength $kept] == 0 && [lsearch -exact $units $top] >= 0} {
   error "no unit or submodule of $top found to keep"
 }
 foreach module $kept {

@@ -37,11 +37,10 @@ def figure(text, pattern, source):
 
 
 def main():
-    unit, work, timing_path = sys.argv[1], Path(sys.argv[2]), Path(sys.argv[3])
-    design = f"iw_{unit}"
-    logs = work / "logs" / "ihp-sg13g2" / design / unit
-    reports = work / "reports" / "ihp-sg13g2" / design / unit
-    name = f"pnr-{unit}"
+    layout, design, work, timing_path = sys.argv[1], sys.argv[2], Path(sys.argv[3]), Path(sys.argv[4])
+    logs = work / "logs" / "ihp-sg13g2" / design / layout
+    reports = work / "reports" / "ihp-sg13g2" / design / layout
+    name = f"pnr-{layout}"
     try:
         # timing per corner, from the final database with its extracted parasitics
         timing = read_text(timing_path)

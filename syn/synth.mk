@@ -6,12 +6,20 @@ PNR_UNIT ?= eq
 
 SYN_ORFS = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
   DESIGN_CONFIG=$(IW_ROOT)/syn/config.mk WORK_HOME=$(SYN_BUILD)/orfs FLOW_VARIANT=full
-PNR_SRC = $(PNR_BUILD)/$(PNR_UNIT)/src
-PNR_ORFS = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
-  DESIGN_CONFIG=$(IW_ROOT)/syn/config.mk WORK_HOME=$(PNR_BUILD)/orfs FLOW_VARIANT=$(PNR_UNIT) \
-  IW_TOP=iw_$(PNR_UNIT) IW_SRC=$(PNR_SRC)
 
-.PHONY: synth pnr sram-check flow-home
+# A reduced-size layout names a module below the unit as its top (PNR_TOP) and, where the unit
+# overrides that module's parameters, the same values (PNR_PARAMS, as "name value ..."). The
+# layout's name is the top without its prefix unless PNR_NAME gives another.
+PNR_TOP ?= iw_$(PNR_UNIT)
+PNR_PARAMS ?=
+PNR_NAME ?= $(patsubst iw_%,%,$(PNR_TOP))
+PNR_SRC = $(PNR_BUILD)/$(PNR_NAME)/src
+PNR_RESULTS = $(PNR_BUILD)/orfs/results/ihp-sg13g2/$(PNR_TOP)/$(PNR_NAME)
+PNR_ORFS = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
+  DESIGN_CONFIG=$(IW_ROOT)/syn/config.mk WORK_HOME=$(PNR_BUILD)/orfs FLOW_VARIANT=$(PNR_NAME) \
+  IW_TOP=$(PNR_TOP) IW_SRC=$(PNR_SRC) VERILOG_TOP_PARAMS='$(PNR_PARAMS)'
+
+.PHONY: synth pnr pnr-report sram-check flow-home
 
 flow-home:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
@@ -37,33 +45,45 @@ synth: flow-home
 	python3 $(IW_ROOT)/syn/ram_check.py $(SYN_BUILD)/orfs/results/ihp-sg13g2/iw_ofdm_rx/full/mem.json
 	@$(call iw_timing,$(SYN_ORFS),synth,$(SYN_BUILD)/synth_report.txt,$(SYN_BUILD)/timing.log,synth)
 
-# one unit through the stock flow, PNR_UNIT=fe|ddc|sync|fft|chest|eq|csr
-# The flow reads a snapshot of rtl/, taken once per unit, so that edits made while a layout runs
+# one unit, or a module below it, through the stock flow, PNR_UNIT=fe|ddc|sync|fft|chest|eq|csr
+# The flow reads a snapshot of rtl/, taken once per layout, so that edits made while a layout runs
 # do not restart it from synthesis. PNR_FRESH=1 takes a new snapshot.
-pnr: flow-home
-	mkdir -p $(PNR_BUILD)/$(PNR_UNIT)
+.PHONY: pnr-src pnr-floorplan
+pnr-src: flow-home
+	mkdir -p $(PNR_BUILD)/$(PNR_NAME)
 	if [ "$(PNR_FRESH)" = 1 ] || [ ! -d $(PNR_SRC)/rtl ]; then \
-	  rm -rf $(PNR_SRC) $(PNR_BUILD)/orfs/*/ihp-sg13g2/iw_$(PNR_UNIT)/$(PNR_UNIT); \
+	  rm -rf $(PNR_SRC) $(PNR_BUILD)/orfs/*/ihp-sg13g2/$(PNR_TOP)/$(PNR_NAME); \
 	  mkdir -p $(PNR_SRC) && cp -r $(IW_ROOT)/rtl $(PNR_SRC)/; \
 	fi
-	$(PNR_ORFS) > $(PNR_BUILD)/$(PNR_UNIT).log 2>&1 || \
-	  (tail -40 $(PNR_BUILD)/$(PNR_UNIT).log; echo "RESULT pnr-$(PNR_UNIT) FAIL flow"; exit 1)
-	$(MAKE) --no-print-directory pnr-report PNR_UNIT=$(PNR_UNIT)
+
+pnr: pnr-src
+	$(PNR_ORFS) > $(PNR_BUILD)/$(PNR_NAME).log 2>&1 || \
+	  (tail -40 $(PNR_BUILD)/$(PNR_NAME).log; echo "RESULT pnr-$(PNR_NAME) FAIL flow"; exit 1)
+	$(MAKE) --no-print-directory pnr-report
+
+# synthesis and floorplan only, to check that the flow takes a layout top before a long run
+pnr-floorplan: pnr-src
+	$(PNR_ORFS) floorplan > $(PNR_BUILD)/$(PNR_NAME)_floorplan.log 2>&1 || \
+	  (tail -40 $(PNR_BUILD)/$(PNR_NAME)_floorplan.log; \
+	   echo "RESULT pnr-floorplan-$(PNR_NAME) FAIL flow"; exit 1)
+	@test -f $(PNR_RESULTS)/2_floorplan.odb || \
+	  (echo "RESULT pnr-floorplan-$(PNR_NAME) FAIL no 2_floorplan.odb"; exit 1)
+	@python3 $(IW_ROOT)/syn/pnr_floorplan.py $(PNR_NAME) $(PNR_TOP) $(PNR_BUILD)/orfs
 
 # the figures of a finished layout, read again without running the flow
-PNR_TIMING_LOG = $(PNR_BUILD)/$(PNR_UNIT)_timing.log
+PNR_TIMING_LOG = $(PNR_BUILD)/$(PNR_NAME)_timing.log
 pnr-report: flow-home
-	@test -f $(PNR_BUILD)/orfs/results/ihp-sg13g2/iw_$(PNR_UNIT)/$(PNR_UNIT)/6_final.odb || \
-	  (echo "RESULT pnr-$(PNR_UNIT) FAIL no finished layout of iw_$(PNR_UNIT)"; exit 1)
-	@IW_REPORT=$(PNR_BUILD)/$(PNR_UNIT)_report.txt IW_STAGE=final \
+	@test -f $(PNR_RESULTS)/6_final.odb || \
+	  (echo "RESULT pnr-$(PNR_NAME) FAIL no finished layout of $(PNR_TOP) in $(PNR_RESULTS)"; exit 1)
+	@IW_REPORT=$(PNR_BUILD)/$(PNR_NAME)_report.txt IW_STAGE=final \
 	  $(PNR_ORFS) RUN_SCRIPT=$(IW_ROOT)/syn/timing.tcl run > $(PNR_TIMING_LOG) 2>&1; \
 	  status=$$?; grep -E '^MEASURED ' $(PNR_TIMING_LOG); \
 	  if [ $$status != 0 ] || ! grep -q '^RESULT ' $(PNR_TIMING_LOG); then \
 	    grep '^RESULT ' $(PNR_TIMING_LOG) || tail -20 $(PNR_TIMING_LOG); \
-	    echo "RESULT pnr-$(PNR_UNIT) FAIL timing report"; exit 1; \
+	    echo "RESULT pnr-$(PNR_NAME) FAIL timing report"; exit 1; \
 	  fi
-	@python3 $(IW_ROOT)/syn/pnr_report.py $(PNR_UNIT) $(PNR_BUILD)/orfs \
-	  $(PNR_BUILD)/$(PNR_UNIT)_report.txt
+	@python3 $(IW_ROOT)/syn/pnr_report.py $(PNR_NAME) $(PNR_TOP) $(PNR_BUILD)/orfs \
+	  $(PNR_BUILD)/$(PNR_NAME)_report.txt
 
 UNIT_TESTS += sram-check
 
@@ -93,7 +113,7 @@ SYN_UNIT_ORFS = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
   DESIGN_CONFIG=$(IW_ROOT)/syn/config.mk WORK_HOME=$(SYN_BUILD)/unit_$(SYN_UNIT)/orfs \
   FLOW_VARIANT=$(SYN_UNIT) IW_TOP=iw_$(SYN_UNIT) IW_SRC=$(SYN_UNIT_SRC)
 
-.PHONY: synth-unit pnr-report
+.PHONY: synth-unit
 synth-unit: flow-home
 	rm -rf $(SYN_BUILD)/unit_$(SYN_UNIT)
 	mkdir -p $(SYN_UNIT_SRC) && cp -r $(IW_ROOT)/rtl $(SYN_UNIT_SRC)/
