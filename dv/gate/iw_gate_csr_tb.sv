@@ -3,8 +3,6 @@
 module iw_gate_csr_tb;
   import iw_pkg::*;
 
-  `include "iw_gate_x.svh"
-
   logic [ApbAddrW-1:0] paddr = '0;
   logic psel = 1'b0;
   logic penable = 1'b0;
@@ -26,6 +24,8 @@ module iw_gate_csr_tb;
   logic irq;
 
   logic [$bits({prdata, pready, pslverr, cfg, restart, epoch, gap_set, irq})-1:0] sum = '0;
+
+  `include "iw_gate_x.svh"
 
   iw_csr dut (
       .clk_i          (clk),

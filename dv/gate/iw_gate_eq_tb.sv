@@ -3,8 +3,6 @@
 module iw_gate_eq_tb;
   import iw_pkg::*;
 
-  `include "iw_gate_x.svh"
-
   re_t re = '0;
   epoch_t [NumCarriers-1:0] epoch = '0;
   logic tready = 1'b1;
@@ -18,6 +16,8 @@ module iw_gate_eq_tb;
   logic [NumCarriers-1:0] delivered;
 
   logic [$bits({tvalid, tdata, tuser, tlast, admit, drop, delivered})-1:0] sum = '0;
+
+  `include "iw_gate_x.svh"
 
   iw_eq dut (
       .clk_i          (clk),

@@ -3,8 +3,6 @@
 module iw_gate_fe_tb;
   import iw_pkg::*;
 
-  `include "iw_gate_x.svh"
-
   logic [AdcLanes-1:0][AdcW-1:0] adc_data = '0;
   carrier_cfg_t [NumCarriers-1:0] cfg = '0;
   logic [NumCarriers-1:0] restart = '0;
@@ -14,6 +12,8 @@ module iw_gate_fe_tb;
   fe_plan_t [NumCarriers-1:0] plan;
 
   logic [$bits({valid, data, plan})-1:0] sum = '0;
+
+  `include "iw_gate_x.svh"
 
   iw_fe dut (
       .clk_i     (clk),

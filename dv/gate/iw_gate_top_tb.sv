@@ -3,8 +3,6 @@
 module iw_gate_top_tb;
   import iw_pkg::*;
 
-  `include "iw_gate_x.svh"
-
   logic [AdcLanes-1:0][AdcW-1:0] adc_data = '0;
   logic [ApbAddrW-1:0] paddr = '0;
   logic psel = 1'b0;
@@ -23,6 +21,8 @@ module iw_gate_top_tb;
   logic irq;
 
   logic [$bits({prdata, pready, pslverr, tvalid, tdata, tuser, tlast, irq})-1:0] sum = '0;
+
+  `include "iw_gate_x.svh"
 
   iw_ofdm_rx dut (
       .clk_i          (clk),

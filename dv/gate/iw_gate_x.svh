@@ -1,5 +1,5 @@
-// Included in the body of each gate-level testbench, which defines check_controls(clock),
-// fold_outputs() and drive_random() for its own ports.
+// Included in each gate-level testbench after its signals and their sum. The testbench defines
+// check_controls(clock), fold_outputs() and drive_random() for its own ports.
 
   localparam int unsigned ResetClocks = 8;
   parameter int unsigned CheckClocks = 64;
