@@ -248,6 +248,13 @@ reference sum or the end of a job. formal-chest-engine-cover reaches a pilot
 table read and a pilot table write of another carrier at clock 12. ``make
 test-formal-sva`` checks the same miter at full size over whole jobs.
 
+These figures are from the engine before the frequency interpolation moved
+into iw_chest_fir with its twelve-tap rows and turn table. On the current
+RTL the elaboration of the two copies with those tables outlasts the 420 s
+limit, so the engine jobs fail and are taken out of the list. The engine's
+isolation is then checked only by the full-size miter in ``make
+test-formal-sva``.
+
 Transform scheduler
 -------------------
 
@@ -579,7 +586,8 @@ job's tools, which is close to the wall time of the job on an idle core.
      - 53
      - 31 to 32
    * - formal-chest-engine-v0, v1
-     - pass
+     - pass before iw_chest_fir, time-out on the current RTL (outside the
+       list)
      - 62 to 66
      - 38 to 40
    * - formal-fft-sched-bmc2

@@ -98,9 +98,13 @@ Features not yet built or not yet run
        iw_csr and iw_eq netlists (``make gate-x-csr``, ``make gate-x-eq``)
        and exists for no other unit.
    * - Reduced isolation proofs
-     - The whole iw_ddc (BMC 40), iw_chest_meas (BMC 24) and
-       iw_chest_engine (BMC 20) are proved at reduced size and to a bound
-       only (``make formal``). The measurement depth does not reach a
+     - The whole iw_ddc (BMC 40) and iw_chest_meas (BMC 24) are proved at
+       reduced size and to a bound only (``make formal``). The iw_chest_engine
+       proof (BMC 20) passed before the frequency interpolation moved into
+       iw_chest_fir, and on the current RTL its elaboration outlasts the
+       420 s limit, so ``make formal-chest-engine-v0`` and ``v1`` fail and
+       run outside the list; the engine's isolation is checked only by the
+       full-size miter in ``make test-formal-sva``. The measurement depth does not reach a
        measurement from a pair of symbols or a noise update, and the engine
        depth does not reach an RE, a reference sum or the end of a job. An
        unbounded attempt on the measurement did not close in 1,800 s.
