@@ -18,12 +18,12 @@ Total
 The specification's EVM target is -38 dB without channel noise. The
 double-precision receiver model (dv/model/iwmodel/float_rx.py), which runs
 the same algorithm with unquantized arithmetic from the detection on,
-reaches -43.9 dB on a flat channel with interpolation set 1 over three
+reaches -44.2 dB on a flat channel with interpolation set 1 over three
 frames (``make test-model``). Its error falls from about -42 dB per symbol
 in the first frame, while the loops settle, to about -47 dB in the third.
 That error belongs to the algorithm and is not a budget item. It leaves
--39.3 dB for the implementation. The stages are allocated about -42 dB
-together, so 2.7 dB remains as margin.
+-39.2 dB for the implementation. The stages are allocated about -42 dB
+together, so 2.8 dB remains as margin.
 
 The budget is evaluated at -30 dBFS per carrier, the lowest carrier level in
 the specified range (four equal carriers at a composite level of -24 dBFS).

@@ -154,6 +154,7 @@ class FloatRx:
         frame = 0
         pending = []
         step = 0
+        settle = False
         while pos + wf.SYM_LEN + 2 < len(r):
             kind = slot % (self.n_data + 2)
             n = np.arange(wf.SYM_LEN)
@@ -184,7 +185,8 @@ class FloatRx:
                 g = y[GRID_V] * np.conj(zc[GRID_V])
                 slope = np.angle(np.sum(g[1:] * np.conj(g[:-1]))) / (2 * np.pi)
                 window_pos = slope * wf.FFT_N / 3
-                pending.append((slot + 2, ("ref", -WINDOW_ADVANCE - window_pos - tau_ref)))
+                pending.append((slot + 2, ("ref", -WINDOW_ADVANCE - window_pos - tau_ref,
+                                           slot == 1)))
                 self.trace.append(("ref_delay", window_pos))
             elif kind >= 2:
                 m = kind - 2
@@ -201,6 +203,7 @@ class FloatRx:
                 if meas[0] == "ref":
                     tau += meas[1]
                     jump += meas[1]
+                    settle = settle or meas[2]
                     continue
                 inc, delay = meas
                 u = 1.125 * inc / (2 * np.pi) / wf.SYM_LEN
@@ -213,10 +216,12 @@ class FloatRx:
             # period start of the next slot, single slips and large steps
             period = wf.SYM_LEN
             whole = int(np.floor(tau + rho + 0.5))
-            if abs(whole) >= STEP_COARSE:
+            # the first R's correction after the detection is stepped whole
+            if settle or abs(whole) >= STEP_COARSE:
                 step = max(-STEP_MAX, min(STEP_MAX, whole))
             else:
                 step = int(np.sign(whole))
+            settle = False
             tau += rho - step
             period += step
             pos += period
