@@ -16,22 +16,24 @@ Failing tests
    * - Test
      - Reason
    * - ``make test-top-random`` fails
-     - Seeds 69 and 6 of the five in CI end 0.4 to 5.6 dB above the
-       double-precision receiver's EVM against a margin of 0.3 dB (seed 69,
-       carrier 1: -34.46 dB against -40.06 dB, carrier 0: -28.20 dB against
-       -28.92 dB; seed 6, carriers 1 and 3). The double-precision receiver
-       was brought to the specification's interpolation sets and tracked
-       offset in this landing, after the seeds were drawn, and the cause of
-       the gap has not been found. Tags, order, lost symbols and counters
-       pass for every seed.
-
-Missed targets
---------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
+     - Seed 186, carrier 1 (two-ray channel, noiseless, set 1, three
+       carriers with aligned starts) reaches -35.21 dB against -38 dB. D0 of
+       the first frame, and D1 when R's measurement arrives after D1's
+       period has started, are windowed before R's correction, about 7
+       samples early on this channel, so the echo lies outside set 1's range
+       and these symbols weigh heavily in an average over N_D = 4. The
+       double-precision receiver misses too (-34.30 dB). Tags, order, lost
+       symbols and counters pass for every seed.
+   * - ``make test-top-random-reduced`` fails
+     - Outside CI. The cut-down cases seed186_three (carrier 1, -35.21 dB)
+       and seed59_restart (carrier 0, -35.24 dB) miss -38 dB for the reason
+       above.
+   * - ``make test-top-random-more`` fails
+     - Outside CI. Seeds with an aligned noiseless two-ray carrier miss
+       -38 dB for the reason above, and a noiseless retuned two-ray carrier
+       of seed 144 reaches -36.00 dB with no reference. The seeds were last
+       run before the first R correction was stepped whole, with the
+       figures in the top-level README.
    * - Target
      - Best figure and reason
    * - Any carrier under 10 % of a stage's input rate fits one front-end
@@ -191,15 +193,12 @@ Features not yet built or not yet run
        16 MHz apart reach -36.65 dB, and 27 MHz apart -40.57 dB or better.
        The random cases keep carriers 20 MHz apart.
    * - Retuned carriers
-     - A retuned segment with noise, clock offset, a two-ray channel or
-       interpolation sets 0 and 3 has no EVM target, because the
-       double-precision receiver gives no reference for it.
+     - A retuned segment with noise or a clock offset has no EVM target,
+       because the double-precision receiver gives no reference for it.
+       Noiseless retuned segments without an offset are held to -38 dB.
    * - Slip count check
      - The checker allows up to 11 slips per acquisition. On the two-ray
        channel R measures the channel's delay and 5 to 14 slips follow.
-   * - Double-precision receiver at N_D = 252
-     - It delivers no symbol for seed 30 of ``make test-top-random-more``
-       (outside CI), so that seed's margin check fails.
    * - Reliability
      - It is built from the logarithms of |H|^2 and the noise variance
        separately, so it is monotonic in each and within 1.67 steps of the
