@@ -32,8 +32,8 @@ Failing tests
      - Outside CI. Seeds with an aligned noiseless two-ray carrier miss
        -38 dB for the reason above, and a noiseless retuned two-ray carrier
        of seed 144 reaches -36.00 dB with no reference. The seeds were last
-       run before the first R correction was stepped whole, with the
-       figures in the top-level README.
+       run before the first R correction was stepped whole and before the
+       smoothed-peak detection.
    * - Target
      - Best figure and reason
    * - Any carrier under 10 % of a stage's input rate fits one front-end
