@@ -251,6 +251,16 @@ the last column says otherwise.
        peak-age bound of 727 samples. Reviewed again (J rows below).
      - ``make test-model-detect``, ``make test-top-reacquire`` and
        ``make test-sync-detect``
+   * - DR20
+     - The correction after a detection lies near the 12-sample threshold
+       (11.1 samples on a two-ray channel), so a fraction of a sample chose
+       between one step and eleven slips, and under load the slips started
+       late and left the first data symbols up to eleven samples off.
+     - medium
+     - The first period after the correction of the first R following a
+       detection steps the whole rounded error, clipped to ±96. Reviewed
+       again (K rows below).
+     - ``make test-sync-unit`` and ``make test-top-random-reduced``
 
 Review of the changes
 ---------------------
@@ -674,4 +684,87 @@ specification, the model and the RTL.
      - low
      - None. This is a property of the correlator and not of the centre
        rule.
+     - none
+
+Sixth review: first R correction stepped whole
+----------------------------------------------
+
+The timing loop now steps the first R correction after a detection whole
+(DR20). One reviewer read only the requirements and a description of the
+changed rule. Each finding was then checked against the specification and
+the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - K1
+     - A measurement of an R from before a restart could fire the one-time
+       step on the new acquisition.
+     - high
+     - None needed. A restart clears the armed state and the loops, and
+       measurements of a stale epoch are discarded where they arrive. A new
+       detection only follows a restart.
+     - read in iw_sync_loops; ``make test-top-restart``
+   * - K2
+     - If R's check failed, or if the known 16-sample correction armed the
+       step, the measured correction would again go to single slips.
+     - medium
+     - None needed. The step stays armed until the first measured R
+       correction is entered, and the 16-sample correction does not arm it.
+     - read in iw_sync_loops
+   * - K3
+     - A correction entered in the clock of a period start could be lost or
+       stepped twice.
+     - medium
+     - None needed. The step decision uses registered state only, tau takes
+       the step and the correction in one next-state expression, and the
+       armed state set in that clock is used at the next period start.
+     - read in iw_sync_loops
+   * - K4
+     - With the drift unknown, the drift between the first two R symbols of
+       a long frame could approach the threshold again.
+     - medium
+     - None needed. Between R symbols the data symbols' delay measurements
+       drive single slips, so a later R correction is small.
+     - ``make test-top-sco-long`` (outside CI), ``make test-top-sco-100``
+   * - K5
+     - D0, and D1 when R's measurement comes late, are still windowed before
+       the correction and miss -38 dB on a two-ray channel.
+     - medium
+     - None. Turning their pilots and data by R's measured error before the
+       frequency interpolation would remove it. Listed in the known issues.
+     - ``make test-top-random`` (seed 186)
+   * - K6
+     - With the integer offset applied as a bin shift, a step adds a
+       common phase that the frequency loop could see as a jump.
+     - medium
+     - None needed. The loop increment and the interpolation phase are kept
+       apart (DR2).
+     - ``make test-top-offsets``
+   * - K7
+     - The R correction could be counted twice in the tracked offset.
+     - low
+     - None needed. It enters the tracked offset once, through the window
+       offset (F1, H8).
+     - ``make test-top-window-step``
+   * - K8
+     - A first correction beyond ±96 leaves a residual that single slips
+       remove.
+     - low
+     - None. A detection that far off has its window outside the cyclic
+       prefix, and R's check then fails.
+     - none
+   * - K9
+     - Four carriers stepping -96 at once raise the transform load of one
+       period above 8/9, beyond the scheduler proof's assumption.
+     - low
+     - None. Each carrier's completions stay at least 4,224 clocks apart,
+       which still bounds the backlog, but the proof does not state this
+       case.
      - none
