@@ -710,7 +710,7 @@ the RTL.
      - None needed. A restart clears the armed state and the loops, and
        measurements of a stale epoch are discarded where they arrive. A new
        detection only follows a restart.
-     - read in iw_sync_loops; ``make test-top-restart``
+     - read in iw_sync_loops
    * - K2
      - If R's check failed, or if the known 16-sample correction armed the
        step, the measured correction would again go to single slips.
