@@ -44,15 +44,21 @@ Features and tests
        limits at the top level
    * - Fine NCO and complex halfbands
      - ``make test-ddc``, ``make test-ddc-model-match``,
-       ``make test-ddc-hb1-saturation``, ``make formal-ddc-hb2-v0`` to ``v3``
+       ``make test-ddc-hb1-saturation``, ``make formal-ddc-hb2-v0`` to ``v3``,
+       ``make formal-ddc-whole-v0`` to ``v3``
      - bit-exact against the DDC model, saturation of the first halfband,
-       isolation of the time-shared halfband
+       isolation of the time-shared halfband and of the whole DDC at reduced
+       size
    * - Correlator, framer, derotation, integer offset search
      - ``make test-sync-unit``, ``make test-sync-detect``,
-       ``make test-sync-rsearch-margin``, ``make formal-sync-corr-v0`` to
-       ``v3``
-     - detection at 3 dB over 400 trials, search margin at every offset
-       including exactly ±4 spacings, slips, failed checks, correlator
+       ``make test-sync-rsearch-margin``, ``make test-sync-cut-plateau``,
+       ``make test-sync-restart-clock``, ``make test-model-detect``,
+       ``make formal-sync-corr-v0`` to ``v3``
+     - detection at 3 dB over 400 trials, the detection rule in double
+       precision after data, after silence and after stronger data, a
+       plateau cut by the hold-off, data_start in a restart clock, search
+       margin at every offset including exactly ±4 spacings, slips, the
+       first R correction stepped whole, failed checks, correlator
        isolation
    * - Shared transform and scheduler
      - ``make test-fft-transform``, ``make test-fft-sched``,
@@ -63,11 +69,14 @@ Features and tests
        symbol once and in order per carrier, drop when both buffers are busy
    * - Channel estimation
      - ``make test-chest-basic``, ``full``, ``drift``, ``rfail``,
-       ``restart``, ``sets``, ``refsum``, ``rback`` (each as
-       ``make test-chest-NAME``), ``make formal-chest-write-v0`` to ``v3``
-     - pilots, interpolation sets, common phase, noise variance, reference
-       jobs across restarts, R symbols of two carriers back to back, write
-       side isolation
+       ``restart``, ``sets``, ``refsum``, ``rback``, ``wrap``, ``flat``
+       (each as ``make test-chest-NAME``), ``make formal-chest-write-v0`` to
+       ``v3``, ``make formal-chest-jobs-v0`` to ``v3``,
+       ``make formal-chest-meas-v0`` and ``v1``
+     - pilots, interpolation sets on flat channels, common phase, noise
+       variance, reference jobs across restarts, R symbols of two carriers
+       back to back, isolation of the write side, the job queue and the
+       measurement
    * - MMSE equalizer, reliability, output admission
      - ``make test-eq``, ``make formal-eq-buffer-prove``,
        ``make formal-eq-buffer-prove_full``, ``make formal-eq-buffer-order``
@@ -75,15 +84,22 @@ Features and tests
        accounting of the output buffer
    * - Registers, counters, interrupts
      - ``make test-csr``, ``make formal-csr-carrier``, ``make test-top-regs``,
-       ``make test-top-restart-clock``, ``make test-top-cfg-err``
+       ``make test-top-restart-clock``, ``make test-top-cfg-err``,
+       ``make test-top-cfg-err-disable``
      - every register of the description, shadowing and apply, counters
        against the model, events in a restart clock, the configuration
-       error on every invalid apply
+       error on every invalid apply and none for a disabled carrier
    * - Whole receiver
      - ``make test-top-one-carrier``, ``make test-top-snr30``,
        ``make test-top-four-aligned``, ``make test-top-64-frames``,
-       ``make test-top-random``, ``make test-top-random-more`` (outside CI)
-     - EVM targets, lost symbols, tags, order, whole symbols, counters
+       ``make test-top-interp-sets``, ``make test-top-set3-flat``,
+       ``make test-top-window-step``, ``make test-top-late-detection``,
+       ``make test-top-reacquire``, ``make test-top-random``,
+       ``make test-top-random-more`` and ``make test-top-random-reduced``
+       (outside CI)
+     - EVM targets for every interpolation set, after a window step, a late
+       detection and a re-acquisition after data, lost symbols, tags, order,
+       whole symbols, counters
    * - Sampling clock offset
      - ``make test-top-sco``, ``make test-top-slip-on-r``,
        ``make test-top-sco-floor``, ``make test-top-sco-100``,
@@ -101,6 +117,11 @@ Features and tests
    * - Concurrent SVA forms of the proofs
      - ``make test-formal-sva``
      - every proof harness at full size under random inputs
+   * - Gate-level reset
+     - ``make gate-x-csr``, ``make gate-x-eq``, ``make gate-x-fe``,
+       ``make gate-x-top`` (outside CI)
+     - a netlist started from unknown state leaves reset with every control
+       output known
 
 Corner cases of the requirements
 --------------------------------
