@@ -113,7 +113,10 @@ coefficient and are formed in the RTL from C itself. With unlimited word
 length it has exactly the transfer function of the serial section. Sample n
 and sample n + 1 arrive in the same clock, so the even and odd samples form
 two independent loops, each holding one constant multiply by C^2 and one add.
-v[n] is computed in the pipeline stage before the loop.
+v[n] is formed as 2^14 C (X[n] - X[n-2]) + (2^28 - C^2) X[n-1], the same
+integer. The difference and X[n-1] are registered first, and v[n] is
+registered in the next clock, so no path leads from the previous section's
+output into the products.
 
 Section forms
 ~~~~~~~~~~~~~
@@ -149,10 +152,28 @@ per nonzero digit of the constant in canonic signed-digit form. The terms
 are generated from the integers of the coefficient table, so a new table
 needs no change to the RTL. Each multiply is written as one multi-operand
 add, which synthesis builds as a carry-save tree with a single
-carry-propagate add. A section that serves both the halfband and the
-bandpass gates the terms of each digit position with its mode, so both
-coefficients share one tree. The quantizer after the loop sum truncates
-toward zero and then saturates to 20 bits.
+carry-propagate add. The addend of a loop (the registered feed-forward term)
+is one more operand of that add, so a loop holds one tree and one
+carry-propagate add before its quantizer. A section that serves both the
+halfband and the bandpass gates the terms of each digit position with its
+mode, so both coefficients share one tree.
+
+All three forms share one quantizer (iw_fe_quantize), which truncates the
+loop sum toward zero and then saturates it to 20 bits. It works on the
+22-bit quotient, where the increment of a negative quotient with a nonzero
+remainder cannot overflow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Form
+     - Clocks from section input to output
+   * - serial
+     - 2
+   * - look-ahead
+     - 3
+   * - single-multiplier
+     - 2 (bandpass, per step), 1 (halfband)
 
 Coefficients
 ------------
@@ -214,7 +235,9 @@ p0 and p1 the branch outputs:
    highpass  H[m] = sat(round(p0[m] - p1[m], 1), 20)
 
 Bandpass. The four branches run at one sample per clock through serial
-sections. Their inputs are taken straight from the lanes:
+sections. A register follows each section, so a bandpass branch takes nine
+clocks like a halfband branch, and the next section's products are driven
+from that register rather than from the loop output. Their inputs are taken straight from the lanes:
 s0[q] = X[4q], s1[q] = X[4q+1], s2[q] = X[4q-2] and s3[q] = X[4q-1]. With g0
 to g3 the branch outputs:
 
@@ -228,7 +251,7 @@ structure. Only real arithmetic is used. A real tone at f in the bandpass
 passband appears at f - F/8 with unity gain, where F is the stage input rate.
 
 Samples m = 2k and m = 2k + 1 of all three outputs depend on ADC clocks up to
-k and are produced together.
+k and are produced together, on the stage-1 outputs in clock k + 11.
 
 Stage 2
 -------
@@ -286,6 +309,10 @@ Word widths
      - 21
      - 6
      - exact
+   * - look-ahead difference X[n] - X[n-2]
+     - 21
+     - 6
+     - exact
    * - look-ahead section sum
      - 50
      - 34
@@ -311,18 +338,18 @@ k" is the one sampled at rising edge k.
    * - Quantity
      - Value
    * - stage-2 output z[r] on data_o[c]
-     - clock r + 21, for every plan
+     - clock r + 24, for every plan
    * - new plan on plan_o[c] after a restart in clock t
      - clock t + 4
    * - first clock of valid_o[c] after a restart in clock t
      - clock t + 517, if the plan is ok
    * - stage-2 input after a restart in clock t
-     - U[m] for m >= 2 (t - 4), earlier samples read as zero
+     - U[m] for m >= 2 (t - 7), earlier samples read as zero
 
 restart_i[c] clears every register of carrier c's stage 2, and stage 1 never
 stops. The stage-2 input is held at zero until the new plan is loaded, so
 after a restart in clock t the carrier behaves as a stage 2 started from zero
-state whose input samples U[m] are zero for m < 2 (t - 4). Note that this
+state whose input samples U[m] are zero for m < 2 (t - 7). Note that this
 boundary lies before the restart because the stage-1 samples already in
 flight are used. valid_o[c] is low from clock t + 1 and rises in clock
 t + 517 when the plan is ok. It stays low while the plan is not ok. data_o[c]

@@ -67,18 +67,22 @@ module tb_fe_sections;
     return truncated[DataW-1:0];
   endfunction
 
+  // the serial form sees each pair one clock late, as the section does after its operand stage
+  pair_t arriving_q;
   pair_t history_q;
   pair_t pending_q;
   pair_t serial_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      history_q <= '0;
-      pending_q <= '0;
-      serial_q  <= '0;
+      arriving_q <= '0;
+      history_q  <= '0;
+      pending_q  <= '0;
+      serial_q   <= '0;
     end else begin
+      arriving_q  <= loop_in;
       history_q   <= pending_q;
-      pending_q   <= loop_in;
+      pending_q   <= arriving_q;
       serial_q[0] <= step(pending_q[0], history_q[1], history_q[0], serial_q[0]);
       serial_q[1] <= step(pending_q[1], pending_q[0], history_q[1], serial_q[1]);
     end
@@ -186,6 +190,7 @@ module tb_fe_sections;
   exact_t [1:0]            exact_d;
   exact_t [1:0]            exact_q;
   exact_t [1:0]            exact_late_q;
+  exact_t [1:0]            exact_later_q;
   logic   [1:0]            exact_clean;
   int                      exact_clock;
 
@@ -225,14 +230,16 @@ module tb_fe_sections;
       exact_x_q    <= '0;
       exact_y_q    <= '0;
       exact_q      <= '0;
-      exact_late_q <= '0;
-      exact_clock  <= 0;
+      exact_late_q  <= '0;
+      exact_later_q <= '0;
+      exact_clock   <= 0;
     end else begin
       exact_x_q    <= exact_t'(signed'(exact_in[1]));
       exact_y_q    <= exact_d[1];
       exact_q      <= exact_d;
-      exact_late_q <= exact_q;
-      exact_clock  <= exact_clock + 1;
+      exact_late_q  <= exact_q;
+      exact_later_q <= exact_late_q;
+      exact_clock   <= exact_clock + 1;
     end
   end
 
@@ -243,9 +250,9 @@ module tb_fe_sections;
 
   LookaheadIsExact :
   assert property (@(posedge clk) disable iff (!exact_rst_n)
-      exact_clock >= 2 && exact_clock < ExactDepth + 2
-      |-> (exact_t'(signed'(exact_out[0])) == exact_late_q[0]
-           && exact_t'(signed'(exact_out[1])) == exact_late_q[1]))
+      exact_clock >= 3 && exact_clock < ExactDepth + 3
+      |-> (exact_t'(signed'(exact_out[0])) == exact_later_q[0]
+           && exact_t'(signed'(exact_out[1])) == exact_later_q[1]))
   else $error("look-ahead section differs from the exact serial allpass");
 
   // zero input decays, both section types with the largest coefficient
@@ -288,7 +295,8 @@ module tb_fe_sections;
 
   assign serial_state_zero = u_decay_serial.input_q == '0 && u_decay_serial.feed_q == '0
                              && u_decay_serial.output_q == '0;
-  assign loop_state_zero = u_decay_loop.previous_q == '0 && u_decay_loop.feed_q == '0
+  assign loop_state_zero = u_decay_loop.previous_q == '0 && u_decay_loop.difference_q == '0
+                           && u_decay_loop.middle_q == '0 && u_decay_loop.feed_q == '0
                            && u_decay_loop.output_q == '0;
 
   SerialDecays :

@@ -9,13 +9,14 @@ timeout 420
 smtbmc bitwuzla
 
 [script]
-read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_fe_cmul.sv iw_fe_ap_serial.sv iw_fe_ap_lookahead.sv iw_fe_decay_prove.sv --top iw_fe_decay_prove
+read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_fe_cmul.sv iw_fe_quantize.sv iw_fe_ap_serial.sv iw_fe_ap_lookahead.sv iw_fe_decay_prove.sv --top iw_fe_decay_prove
 prep -top iw_fe_decay_prove
 async2sync
 
 [files]
 ../../rtl/iw_assert.svh
 ../../rtl/fe/iw_fe_cmul.sv
+../../rtl/fe/iw_fe_quantize.sv
 ../../rtl/fe/iw_fe_ap_serial.sv
 ../../rtl/fe/iw_fe_ap_lookahead.sv
 iw_fe_decay_prove.sv

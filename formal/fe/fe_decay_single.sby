@@ -10,12 +10,13 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_fe_cmul.sv iw_fe_ap_single.sv iw_fe_decay_single_prove.sv --top iw_fe_decay_single_prove
+read_slang -DIW_FORMAL -DIW_NO_ASSERT -I . iw_fe_cmul.sv iw_fe_quantize.sv iw_fe_ap_single.sv iw_fe_decay_single_prove.sv --top iw_fe_decay_single_prove
 prep -top iw_fe_decay_single_prove
 async2sync
 
 [files]
 ../../rtl/iw_assert.svh
 ../../rtl/fe/iw_fe_cmul.sv
+../../rtl/fe/iw_fe_quantize.sv
 ../../rtl/fe/iw_fe_ap_single.sv
 iw_fe_decay_single_prove.sv

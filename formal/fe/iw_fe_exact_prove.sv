@@ -45,6 +45,7 @@ module iw_fe_exact_prove #(
   wide_t [1:0] reference_d;
   wide_t [1:0] reference_q;
   wide_t [1:0] reference_late_q;
+  wide_t [1:0] reference_later_q;
   logic [1:0] exact;
 
   always_comb begin
@@ -66,28 +67,30 @@ module iw_fe_exact_prove #(
   always_ff @(posedge clk_i) begin
     first_q <= 1'b0;
     if (!rst_ni) begin
-      last_x_q         <= '0;
-      last_y_q         <= '0;
-      reference_q      <= '0;
-      reference_late_q <= '0;
-      clock_q          <= '0;
+      last_x_q          <= '0;
+      last_y_q          <= '0;
+      reference_q       <= '0;
+      reference_late_q  <= '0;
+      reference_later_q <= '0;
+      clock_q           <= '0;
     end else begin
-      last_x_q         <= wide_t'(signed'(data[1]));
-      last_y_q         <= reference_d[1];
-      reference_q      <= reference_d;
-      reference_late_q <= reference_q;
+      last_x_q          <= wide_t'(signed'(data[1]));
+      last_y_q          <= reference_d[1];
+      reference_q       <= reference_d;
+      reference_late_q  <= reference_q;
+      reference_later_q <= reference_late_q;
       if (clock_q != '1) clock_q <= clock_q + 8'd1;
     end
   end
 
-  // the section output lags its input by two clocks
+  // the section output lags its input by three clocks
   always_comb begin
     if (rst_ni && clock_q < 8'(Depth)) begin
       assert (exact == 2'b11);
     end
-    if (rst_ni && clock_q >= 8'd2 && clock_q < 8'(Depth + 2)) begin
-      assert (wide_t'(signed'(section_out[0])) == reference_late_q[0]);
-      assert (wide_t'(signed'(section_out[1])) == reference_late_q[1]);
+    if (rst_ni && clock_q >= 8'd3 && clock_q < 8'(Depth + 3)) begin
+      assert (wide_t'(signed'(section_out[0])) == reference_later_q[0]);
+      assert (wide_t'(signed'(section_out[1])) == reference_later_q[1]);
     end
   end
 

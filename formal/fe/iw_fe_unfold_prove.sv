@@ -39,9 +39,11 @@ module iw_fe_unfold_prove #(
     return SumW'(signed'(value));
   endfunction
 
+  // The feed-forward term is written with the difference x[n] - x[n-2], the same integer as the
+  // three-product form. With the three products the proof had not finished after five minutes.
   function automatic sum_t feed(logic [DataW-1:0] now, logic [DataW-1:0] last,
                                 logic [DataW-1:0] oldest);
-    return CoefShifted * ext(now) + Complement * ext(last) - CoefShifted * ext(oldest);
+    return CoefShifted * (ext(now) - ext(oldest)) + Complement * ext(last);
   endfunction
 
   // one output of the quantized recursion
@@ -56,19 +58,31 @@ module iw_fe_unfold_prove #(
     return truncated[DataW-1:0];
   endfunction
 
-  // serial form: samples x[2k], x[2k+1] wait in pending, x[2k-2], x[2k-1] in history
+  function automatic logic [DataW:0] difference(logic [DataW-1:0] now, logic [DataW-1:0] oldest);
+    return (DataW + 1)'(signed'(now)) - (DataW + 1)'(signed'(oldest));
+  endfunction
+
+  // serial form: samples x[2k], x[2k+1] wait in pending, x[2k-2], x[2k-1] in history and
+  // x[2k-4], x[2k-3] in oldest, as the section's operand stage delays the feed-forward term
+  pair_t oldest_q;
   pair_t history_q;
   pair_t pending_q;
   pair_t output_q;
   pair_t output_d;
+  sum_t  feed_now0;
+  sum_t  feed_now1;
   logic  first_q = 1'b1;
 
+  assign feed_now0 = feed(history_q[0], oldest_q[1], oldest_q[0]);
+  assign feed_now1 = feed(history_q[1], history_q[0], oldest_q[1]);
+
   always_comb begin
-    output_d[0] = step(feed(pending_q[0], history_q[1], history_q[0]), output_q[0]);
-    output_d[1] = step(feed(pending_q[1], pending_q[0], history_q[1]), output_q[1]);
+    output_d[0] = step(feed_now0, output_q[0]);
+    output_d[1] = step(feed_now1, output_q[1]);
   end
 
   always_ff @(posedge clk_i) begin
+    oldest_q  <= history_q;
     history_q <= pending_q;
     pending_q <= data_i;
     output_q  <= output_d;
@@ -79,8 +93,12 @@ module iw_fe_unfold_prove #(
   always_comb begin
     if (first_q) begin
       assume (u_dut.previous_q == pending_q);
-      assume (u_dut.feed_q[0] == feed(pending_q[0], history_q[1], history_q[0]));
-      assume (u_dut.feed_q[1] == feed(pending_q[1], pending_q[0], history_q[1]));
+      assume (u_dut.difference_q[0] == difference(pending_q[0], history_q[0]));
+      assume (u_dut.difference_q[1] == difference(pending_q[1], history_q[1]));
+      assume (u_dut.middle_q[0] == history_q[1]);
+      assume (u_dut.middle_q[1] == pending_q[0]);
+      assume (u_dut.feed_q[0] == feed_now0);
+      assume (u_dut.feed_q[1] == feed_now1);
       assume (u_dut.output_q == output_q);
     end
   end
@@ -88,8 +106,12 @@ module iw_fe_unfold_prove #(
   always_comb begin
     assert (section_out == output_q);
     assert (u_dut.previous_q == pending_q);
-    assert (u_dut.feed_q[0] == feed(pending_q[0], history_q[1], history_q[0]));
-    assert (u_dut.feed_q[1] == feed(pending_q[1], pending_q[0], history_q[1]));
+    assert (u_dut.difference_q[0] == difference(pending_q[0], history_q[0]));
+    assert (u_dut.difference_q[1] == difference(pending_q[1], history_q[1]));
+    assert (u_dut.middle_q[0] == history_q[1]);
+    assert (u_dut.middle_q[1] == pending_q[0]);
+    assert (u_dut.feed_q[0] == feed_now0);
+    assert (u_dut.feed_q[1] == feed_now1);
   end
 
 endmodule

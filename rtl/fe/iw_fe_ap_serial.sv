@@ -14,18 +14,13 @@ module iw_fe_ap_serial #(
   `include "iw_assert.svh"
 
   localparam int unsigned SumW = DataW + CoefFracW + 2;
-  localparam logic signed [SumW-1:0] MaxValue = SumW'((64'sd1 <<< (DataW - 1)) - 1);
-  localparam logic signed [SumW-1:0] MinValue = -SumW'(64'sd1 <<< (DataW - 1));
 
   logic signed [DataW-1:0] input_q;
   logic signed [DataW-1:0] output_q;
   logic signed [DataW-1:0] output_d;
   logic signed [ SumW-1:0] feed_d;
   logic signed [ SumW-1:0] feed_q;
-  logic signed [ SumW-1:0] input_term;
-  logic signed [ SumW-1:0] output_term;
   logic signed [ SumW-1:0] sum;
-  logic signed [ SumW-1:0] truncated;
 
   // feed-forward part, outside the loop
   iw_fe_cmul #(
@@ -35,38 +30,31 @@ module iw_fe_ap_serial #(
   ) u_input_mul (
       .data_i     (data_i),
       .alternate_i(1'b0),
-      .product_o  (input_term)
+      .addend_i   (SumW'(input_q) <<< CoefFracW),
+      .sum_o      (feed_d)
   );
-
-  assign feed_d = input_term + (SumW'(input_q) <<< CoefFracW);
 
   // loop
   iw_fe_cmul #(
-      .InW (DataW),
-      .OutW(SumW),
-      .Coef(Coef)
+      .InW   (DataW),
+      .OutW  (SumW),
+      .Coef  (Coef),
+      .Negate(1'b1)
   ) u_output_mul (
       .data_i     (output_q),
       .alternate_i(1'b0),
-      .product_o  (output_term)
+      .addend_i   (feed_q),
+      .sum_o      (sum)
   );
 
-  assign sum = feed_q - output_term;
-
-  // truncate toward zero, then saturate
-  always_comb begin
-    truncated = sum >>> CoefFracW;
-    if (sum < 0 && sum[CoefFracW-1:0] != '0) begin
-      truncated = truncated + SumW'(1);
-    end
-    if (truncated > MaxValue) begin
-      output_d = MaxValue[DataW-1:0];
-    end else if (truncated < MinValue) begin
-      output_d = MinValue[DataW-1:0];
-    end else begin
-      output_d = truncated[DataW-1:0];
-    end
-  end
+  iw_fe_quantize #(
+      .SumW  (SumW),
+      .ShiftW(CoefFracW),
+      .DataW (DataW)
+  ) u_quantize (
+      .sum_i (sum),
+      .data_o(output_d)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -19,8 +19,6 @@ module iw_fe_ap_single #(
   localparam int unsigned SumW = DataW + CoefFracW + 2;
   localparam int unsigned DifferenceW = DataW + 1;
   localparam bit Dual = HbCoef != 0;
-  localparam logic signed [SumW-1:0] MaxValue = SumW'((64'sd1 <<< (DataW - 1)) - 1);
-  localparam logic signed [SumW-1:0] MinValue = -SumW'(64'sd1 <<< (DataW - 1));
 
   typedef logic signed [SumW-1:0] sum_t;
 
@@ -56,7 +54,7 @@ module iw_fe_ap_single #(
   // addend 2^14 x[n-1], or the halfband feed-forward C x[n] + 2^14 x[n-1]
   if (Dual) begin : g_feed
     logic signed [DataW-1:0] feed_input;
-    sum_t                    input_term;
+    sum_t                    feed_d;
     sum_t                    addend_q;
 
     assign feed_input = halfband_q ? data_i : '0;
@@ -68,7 +66,8 @@ module iw_fe_ap_single #(
     ) u_input_mul (
         .data_i     (feed_input),
         .alternate_i(1'b0),
-        .product_o  (input_term)
+        .addend_i   (SumW'(input_q) <<< CoefFracW),
+        .sum_o      (feed_d)
     );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -77,7 +76,7 @@ module iw_fe_ap_single #(
       end else if (clear_i) begin
         addend_q <= '0;
       end else if (step_q) begin
-        addend_q <= input_term + (SumW'(input_q) <<< CoefFracW);
+        addend_q <= feed_d;
       end
     end
 
@@ -100,9 +99,7 @@ module iw_fe_ap_single #(
 
   // loop: addend - C d, or addend - C y[n-1] for the halfband
   logic signed [DifferenceW-1:0] operand;
-  sum_t                          product;
   sum_t                          sum;
-  sum_t                          truncated;
 
   assign operand = halfband_q ? DifferenceW'(output_q) : difference_q;
 
@@ -110,29 +107,23 @@ module iw_fe_ap_single #(
       .InW    (DifferenceW),
       .OutW   (SumW),
       .Coef   (Coef),
-      .AltCoef(HbCoef)
+      .AltCoef(HbCoef),
+      .Negate (1'b1)
   ) u_loop_mul (
       .data_i     (operand),
       .alternate_i(halfband_q),
-      .product_o  (product)
+      .addend_i   (addend),
+      .sum_o      (sum)
   );
 
-  assign sum = addend - product;
-
-  // truncate toward zero, then saturate
-  always_comb begin
-    truncated = sum >>> CoefFracW;
-    if (sum < 0 && sum[CoefFracW-1:0] != '0) begin
-      truncated = truncated + SumW'(1);
-    end
-    if (truncated > MaxValue) begin
-      output_d = MaxValue[DataW-1:0];
-    end else if (truncated < MinValue) begin
-      output_d = MinValue[DataW-1:0];
-    end else begin
-      output_d = truncated[DataW-1:0];
-    end
-  end
+  iw_fe_quantize #(
+      .SumW  (SumW),
+      .ShiftW(CoefFracW),
+      .DataW (DataW)
+  ) u_quantize (
+      .sum_i (sum),
+      .data_o(output_d)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -3,11 +3,14 @@ module iw_fe_cmul #(
     parameter int unsigned OutW = 36,
     parameter longint unsigned Coef = 64'd1,
     // second coefficient taken while alternate_i is set, zero for none
-    parameter longint unsigned AltCoef = 64'd0
+    parameter longint unsigned AltCoef = 64'd0,
+    // subtract the product from the addend instead of adding it
+    parameter bit Negate = 1'b0
 ) (
     input  logic signed [ InW-1:0] data_i,
     input  logic                   alternate_i,
-    output logic signed [OutW-1:0] product_o
+    input  logic signed [OutW-1:0] addend_i,
+    output logic signed [OutW-1:0] sum_o
 );
 
   `include "iw_assert.svh"
@@ -32,6 +35,9 @@ module iw_fe_cmul #(
           rest = rest - 64'd1;
         end
       end
+      if (Negate) begin
+        digits[position] = -digits[position];
+      end
       rest = rest >> 1;
     end
     return digits;
@@ -44,21 +50,23 @@ module iw_fe_cmul #(
 
   assign extended = OutW'(data_i);
 
-  // shift-add
+  // The addend is one more operand of the shift-add, so that a loop sum is a single carry-save
+  // tree with one carry-propagate add.
   if (AltCoef == 0) begin : g_single
     logic unused_alternate;
 
     assign unused_alternate = alternate_i;
 
     always_comb begin
-      product_o = '0;
+      sum_o = '0;
       for (int position = 0; position < CoefW; position++) begin
         if (Digits[position] > 0) begin
-          product_o = product_o + (extended <<< position);
+          sum_o = sum_o + (extended <<< position);
         end else if (Digits[position] < 0) begin
-          product_o = product_o - (extended <<< position);
+          sum_o = sum_o - (extended <<< position);
         end
       end
+      sum_o = sum_o + addend_i;
     end
   end else begin : g_dual
     // Each position adds and subtracts a gated term, so the sum stays one multi-operand add,
@@ -71,13 +79,14 @@ module iw_fe_cmul #(
     endfunction
 
     always_comb begin
-      product_o = '0;
+      sum_o = '0;
       for (int position = 0; position < CoefW; position++) begin
         if (Digits[position] != 0 || AltDigits[position] != 0) begin
-          product_o = product_o + term(position, 1, alternate_i, extended) -
+          sum_o = sum_o + term(position, 1, alternate_i, extended) -
               term(position, -1, alternate_i, extended);
         end
       end
+      sum_o = sum_o + addend_i;
     end
   end
 
