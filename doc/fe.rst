@@ -610,7 +610,7 @@ there from its clock-by-clock equality with the serial section.
      - with inputs scaled so that nothing rounds, the look-ahead section
        equals the original serial allpass y[n] = a x[n] + x[n-1] - a y[n-1]
      - 20-bit words, a = 5/8, inputs 4-bit values times 2^12
-     - 2 clocks (4 samples) from reset, bmc depth 5
+     - 2 clocks (4 samples) from reset, bmc depth 6
    * - formal-fe-decay
      - from any state and with zero input, every register of the serial
        section is zero after 30 clocks and of the look-ahead section after
@@ -649,7 +649,7 @@ rules above and the bit-exact transaction model (dv/model/iwmodel/fe.py).
    * - test-fe-alias
      - swept-tone alias attenuation of every stage choice, stage 1 at its
        own output and stage 2 behind a stage-1 halfband, target 74 dB
-     - stage 1 LP 77.71, BP 76.77, HP 77.45 dB; stage 2 LP 77.57,
+     - stage 1 LP 77.72, BP 76.77, HP 77.45 dB; stage 2 LP 77.56,
        BP 76.76, HP 77.50 dB; pass
    * - test-fe-alias-chain
      - the same through the whole chain of eight plans, target 74 dB
@@ -673,7 +673,7 @@ rules above and the bit-exact transaction model (dv/model/iwmodel/fe.py).
      - stage-1 outputs, data_o, valid_o and plan_o of four carriers with
        retunes, an error plan and full-scale bursts, clock by clock
        against the bit-exact model
-     - 55,279 samples equal; pass
+     - 55,261 samples equal; pass
    * - test-fe-sections
      - the section properties as concurrent SVA at full width, with the
        single-multiplier section against the serial section in both modes

@@ -167,7 +167,7 @@ Look-ahead allpass
    * - formal-fe-exact
      - with widths that do not round, the look-ahead section equals the
        original serial allpass y[n] = a x[n] + x[n-1] - a y[n-1]
-     - 20 bits, a = 5/8, inputs scaled by 2^12, smtbmc bitwuzla, bmc 5 (two
+     - 20 bits, a = 5/8, inputs scaled by 2^12, smtbmc bitwuzla, bmc 6 (two
        clocks, four samples, from reset)
    * - formal-fe-decay
      - from any state, with zero input the output of the serial section
@@ -186,8 +186,14 @@ Look-ahead allpass
      - 8 bits, bmc 9 from reset (bounded, deeper runs did not finish in ten
        minutes)
 
-formal-fe-unfold reads previous_q, feed_q and output_q of the look-ahead
-section by name, because the common starting state is stated on them.
+formal-fe-unfold reads previous_q, difference_q, middle_q, feed_q and
+output_q of the look-ahead section by name, because the common starting state
+is stated on them. Its serial form writes the feed-forward term v[n] with the
+difference x[n] - x[n-2], as the section does, which gives the same integer
+as the three products given under Allpass sections in the front end chapter.
+With the three products the solver had not finished after five minutes.
+test-fe-sections checks the section against the three-product form at full
+width.
 formal-fe-exact is bounded because the original recursion grows its word
 length by the coefficient's fraction bits every sample, so it stays exact
 for a few samples only. formal-fe-decay observes the outputs only. Once the
