@@ -114,9 +114,9 @@ length it has exactly the transfer function of the serial section. Sample n
 and sample n + 1 arrive in the same clock, so the even and odd samples form
 two independent loops, each holding one constant multiply by C^2 and one add.
 v[n] is formed as 2^14 C (X[n] - X[n-2]) + (2^28 - C^2) X[n-1], the same
-integer. The difference and X[n-1] are registered first, and v[n] is
-registered in the next clock, so no path leads from the previous section's
-output into the products.
+integer, over two clocks. The first clock registers the product of the
+difference together with X[n-1], and the second adds the product of X[n-1]
+and registers v[n].
 
 Section forms
 ~~~~~~~~~~~~~
@@ -159,9 +159,9 @@ halfband and the bandpass gates the terms of each digit position with its
 mode, so both coefficients share one tree.
 
 All three forms share one quantizer (iw_fe_quantize), which truncates the
-loop sum toward zero and then saturates it to 20 bits. It works on the
-22-bit quotient, where the increment of a negative quotient with a nonzero
-remainder cannot overflow.
+loop sum toward zero and then saturates it to 20 bits. A negative quotient
+with a nonzero remainder is incremented, and the range checks are made on
+the quotient before that increment, so they do not wait for its carry.
 
 .. list-table::
    :header-rows: 1

@@ -186,7 +186,7 @@ Look-ahead allpass
      - 8 bits, bmc 9 from reset (bounded, deeper runs did not finish in ten
        minutes)
 
-formal-fe-unfold reads previous_q, difference_q, middle_q, feed_q and
+formal-fe-unfold reads previous_q, now_q, middle_q, feed_q and
 output_q of the look-ahead section by name, because the common starting state
 is stated on them. Its serial form writes the feed-forward term v[n] with the
 difference x[n] - x[n-2], as the section does, which gives the same integer

@@ -41,9 +41,13 @@ module iw_fe_unfold_prove #(
 
   // The feed-forward term is written with the difference x[n] - x[n-2], the same integer as the
   // three-product form. With the three products the proof had not finished after five minutes.
+  function automatic sum_t now_term(logic [DataW-1:0] now, logic [DataW-1:0] oldest);
+    return CoefShifted * (ext(now) - ext(oldest));
+  endfunction
+
   function automatic sum_t feed(logic [DataW-1:0] now, logic [DataW-1:0] last,
                                 logic [DataW-1:0] oldest);
-    return CoefShifted * (ext(now) - ext(oldest)) + Complement * ext(last);
+    return now_term(now, oldest) + Complement * ext(last);
   endfunction
 
   // one output of the quantized recursion
@@ -56,10 +60,6 @@ module iw_fe_unfold_prove #(
     if (truncated > MaxValue) return MaxValue[DataW-1:0];
     if (truncated < MinValue) return MinValue[DataW-1:0];
     return truncated[DataW-1:0];
-  endfunction
-
-  function automatic logic [DataW:0] difference(logic [DataW-1:0] now, logic [DataW-1:0] oldest);
-    return (DataW + 1)'(signed'(now)) - (DataW + 1)'(signed'(oldest));
   endfunction
 
   // serial form: samples x[2k], x[2k+1] wait in pending, x[2k-2], x[2k-1] in history and
@@ -93,8 +93,8 @@ module iw_fe_unfold_prove #(
   always_comb begin
     if (first_q) begin
       assume (u_dut.previous_q == pending_q);
-      assume (u_dut.difference_q[0] == difference(pending_q[0], history_q[0]));
-      assume (u_dut.difference_q[1] == difference(pending_q[1], history_q[1]));
+      assume (u_dut.now_q[0] == now_term(pending_q[0], history_q[0]));
+      assume (u_dut.now_q[1] == now_term(pending_q[1], history_q[1]));
       assume (u_dut.middle_q[0] == history_q[1]);
       assume (u_dut.middle_q[1] == pending_q[0]);
       assume (u_dut.feed_q[0] == feed_now0);
@@ -106,8 +106,8 @@ module iw_fe_unfold_prove #(
   always_comb begin
     assert (section_out == output_q);
     assert (u_dut.previous_q == pending_q);
-    assert (u_dut.difference_q[0] == difference(pending_q[0], history_q[0]));
-    assert (u_dut.difference_q[1] == difference(pending_q[1], history_q[1]));
+    assert (u_dut.now_q[0] == now_term(pending_q[0], history_q[0]));
+    assert (u_dut.now_q[1] == now_term(pending_q[1], history_q[1]));
     assert (u_dut.middle_q[0] == history_q[1]);
     assert (u_dut.middle_q[1] == pending_q[0]);
     assert (u_dut.feed_q[0] == feed_now0);

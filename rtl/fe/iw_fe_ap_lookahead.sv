@@ -21,8 +21,8 @@ module iw_fe_ap_lookahead #(
 
   // samples n-2 (phase 0) and n-1 (phase 1) of the previous clock
   logic        [1:0][      DataW-1:0]            previous_q;
-  logic signed [1:0][DifferenceW-1:0]            difference_q;
-  logic signed [1:0][DifferenceW-1:0]            difference_d;
+  logic signed [1:0][       SumW-1:0]            now_q;
+  logic signed [1:0][       SumW-1:0]            now_d;
   logic        [1:0][      DataW-1:0]            middle_q;
   logic        [1:0][      DataW-1:0]            middle_d;
   logic signed [1:0][       SumW-1:0]            feed_q;
@@ -37,12 +37,12 @@ module iw_fe_ap_lookahead #(
   assign history[1] = {previous_q[1], data_i[0], data_i[1]};
 
   for (genvar phase = 0; phase < 2; phase++) begin : g_phase
-    logic signed [SumW-1:0] now_term;
-    logic signed [SumW-1:0] sum;
+    logic signed [DifferenceW-1:0] difference;
+    logic signed [       SumW-1:0] sum;
 
-    // The feed-forward term 2^14 C (x[n] - x[n-2]) + (2^28 - C^2) x[n-1] is formed from
-    // registered operands, so that no path runs from the previous section into the products.
-    assign difference_d[phase] = DifferenceW'(signed'(history[phase][0])) -
+    // The feed-forward term 2^14 C (x[n] - x[n-2]) + (2^28 - C^2) x[n-1] takes two clocks. The
+    // first forms the product of the difference, the second adds the product of x[n-1].
+    assign difference = DifferenceW'(signed'(history[phase][0])) -
         DifferenceW'(signed'(history[phase][2]));
     assign middle_d[phase] = history[phase][1];
 
@@ -51,10 +51,10 @@ module iw_fe_ap_lookahead #(
         .OutW(SumW),
         .Coef(CoefShifted)
     ) u_now_mul (
-        .data_i     (difference_q[phase]),
+        .data_i     (difference),
         .alternate_i(1'b0),
         .addend_i   ('0),
-        .sum_o      (now_term)
+        .sum_o      (now_d[phase])
     );
 
     iw_fe_cmul #(
@@ -64,7 +64,7 @@ module iw_fe_ap_lookahead #(
     ) u_last_mul (
         .data_i     (middle_q[phase]),
         .alternate_i(1'b0),
-        .addend_i   (now_term),
+        .addend_i   (now_q[phase]),
         .sum_o      (feed_d[phase])
     );
 
@@ -92,17 +92,17 @@ module iw_fe_ap_lookahead #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      previous_q   <= '0;
-      difference_q <= '0;
-      middle_q     <= '0;
-      feed_q       <= '0;
-      output_q     <= '0;
+      previous_q <= '0;
+      now_q      <= '0;
+      middle_q   <= '0;
+      feed_q     <= '0;
+      output_q   <= '0;
     end else begin
-      previous_q   <= data_i;
-      difference_q <= difference_d;
-      middle_q     <= middle_d;
-      feed_q       <= feed_d;
-      output_q     <= output_d;
+      previous_q <= data_i;
+      now_q      <= now_d;
+      middle_q   <= middle_d;
+      feed_q     <= feed_d;
+      output_q   <= output_d;
     end
   end
 
@@ -110,6 +110,6 @@ module iw_fe_ap_lookahead #(
 
   `IW_ASSERT(
       ZeroHolds,
-      (data_i == '0 && previous_q == '0 && difference_q == '0 && middle_q == '0 && feed_q == '0 && output_q == '0) |=> (output_q == '0))
+      (data_i == '0 && previous_q == '0 && now_q == '0 && middle_q == '0 && feed_q == '0 && output_q == '0) |=> (output_q == '0))
 
 endmodule

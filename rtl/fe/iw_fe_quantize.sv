@@ -15,23 +15,31 @@ module iw_fe_quantize #(
 
   logic signed [HighW-1:0] floor_value;
   logic                    round_up;
-  logic signed [HighW-1:0] truncated;
+  logic                    above;
+  logic                    below;
+  logic                    edge_below;
+  logic        [DataW-1:0] truncated;
 
   // truncate toward zero
-  // The increment is done at the width of the quotient. It cannot overflow there, because it
-  // only applies to a negative floor.
+  // A negative quotient with a nonzero remainder moves up by one. The range checks are made on
+  // the floor, in parallel with that increment, so that they do not wait for its carry.
   assign floor_value = sum_i[SumW-1:ShiftW];
   assign round_up    = sum_i[SumW-1] && sum_i[ShiftW-1:0] != '0;
-  assign truncated   = floor_value + HighW'(round_up);
+  assign truncated   = floor_value[DataW-1:0] + DataW'(round_up);
 
-  // saturate
+  // saturate, a rounded-up value is never above the range and leaves it below only from
+  // floor values under MinValue - 1
+  assign above      = floor_value > MaxValue;
+  assign below      = floor_value < MinValue;
+  assign edge_below = floor_value == MinValue - HighW'(1);
+
   always_comb begin
-    if (truncated > MaxValue) begin
+    if (above) begin
       data_o = MaxValue[DataW-1:0];
-    end else if (truncated < MinValue) begin
+    end else if (below && !(edge_below && round_up)) begin
       data_o = MinValue[DataW-1:0];
     end else begin
-      data_o = truncated[DataW-1:0];
+      data_o = truncated;
     end
   end
 
