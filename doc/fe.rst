@@ -116,7 +116,10 @@ two independent loops, each holding one constant multiply by C^2 and one add.
 v[n] is formed as 2^14 C (X[n] - X[n-2]) + (2^28 - C^2) X[n-1], the same
 integer, over two clocks. The first clock registers the product of the
 difference together with X[n-1], and the second adds the product of X[n-1]
-and registers v[n].
+and registers v[n]. The loop register holds y[n-2] as a base b and an
+increment c (one bit) with y[n-2] = b + c, and the loop multiplies both
+parts, C^2 b + C^2 c, so the increment of the truncation is not in the loop.
+b + c is formed in the next clock in an output register.
 
 Section forms
 ~~~~~~~~~~~~~
@@ -161,7 +164,10 @@ mode, so both coefficients share one tree.
 All three forms share one quantizer (iw_fe_quantize), which truncates the
 loop sum toward zero and then saturates it to 20 bits. A negative quotient
 with a nonzero remainder is incremented, and the range checks are made on
-the quotient before that increment, so they do not wait for its carry.
+the quotient before that increment, so they do not wait for its carry. The
+quantizer also gives its result as the base and increment used by the
+look-ahead loop. The increment is set only with a negative base, so b + c
+never wraps.
 
 .. list-table::
    :header-rows: 1
@@ -171,7 +177,7 @@ the quotient before that increment, so they do not wait for its carry.
    * - serial
      - 2
    * - look-ahead
-     - 3
+     - 4
    * - single-multiplier
      - 2 (bandpass, per step), 1 (halfband)
 
@@ -235,9 +241,9 @@ p0 and p1 the branch outputs:
    highpass  H[m] = sat(round(p0[m] - p1[m], 1), 20)
 
 Bandpass. The four branches run at one sample per clock through serial
-sections. A register follows each section, so a bandpass branch takes nine
-clocks like a halfband branch, and the next section's products are driven
-from that register rather than from the loop output. Their inputs are taken straight from the lanes:
+sections. Two registers follow each section, so a bandpass branch takes
+twelve clocks like a halfband branch, and the next section's products are
+driven from a register rather than from the loop output. Their inputs are taken straight from the lanes:
 s0[q] = X[4q], s1[q] = X[4q+1], s2[q] = X[4q-2] and s3[q] = X[4q-1]. With g0
 to g3 the branch outputs:
 
@@ -251,7 +257,7 @@ structure. Only real arithmetic is used. A real tone at f in the bandpass
 passband appears at f - F/8 with unity gain, where F is the stage input rate.
 
 Samples m = 2k and m = 2k + 1 of all three outputs depend on ADC clocks up to
-k and are produced together, on the stage-1 outputs in clock k + 11.
+k and are produced together, on the stage-1 outputs in clock k + 14.
 
 Stage 2
 -------
@@ -338,18 +344,18 @@ k" is the one sampled at rising edge k.
    * - Quantity
      - Value
    * - stage-2 output z[r] on data_o[c]
-     - clock r + 24, for every plan
+     - clock r + 27, for every plan
    * - new plan on plan_o[c] after a restart in clock t
      - clock t + 4
    * - first clock of valid_o[c] after a restart in clock t
      - clock t + 517, if the plan is ok
    * - stage-2 input after a restart in clock t
-     - U[m] for m >= 2 (t - 7), earlier samples read as zero
+     - U[m] for m >= 2 (t - 10), earlier samples read as zero
 
 restart_i[c] clears every register of carrier c's stage 2, and stage 1 never
 stops. The stage-2 input is held at zero until the new plan is loaded, so
 after a restart in clock t the carrier behaves as a stage 2 started from zero
-state whose input samples U[m] are zero for m < 2 (t - 7). Note that this
+state whose input samples U[m] are zero for m < 2 (t - 10). Note that this
 boundary lies before the restart because the stage-1 samples already in
 flight are used. valid_o[c] is low from clock t + 1 and rises in clock
 t + 517 when the plan is ok. It stays low while the plan is not ok. data_o[c]
@@ -610,11 +616,11 @@ there from its clock-by-clock equality with the serial section.
      - with inputs scaled so that nothing rounds, the look-ahead section
        equals the original serial allpass y[n] = a x[n] + x[n-1] - a y[n-1]
      - 20-bit words, a = 5/8, inputs 4-bit values times 2^12
-     - 2 clocks (4 samples) from reset, bmc depth 6
+     - 2 clocks (4 samples) from reset, bmc depth 7
    * - formal-fe-decay
      - from any state and with zero input, every register of the serial
        section is zero after 30 clocks and of the look-ahead section after
-       18 clocks
+       19 clocks
      - 8-bit words, a = 7/8
      - bmc depth 32
    * - formal-fe-decay-single
@@ -673,7 +679,7 @@ rules above and the bit-exact transaction model (dv/model/iwmodel/fe.py).
      - stage-1 outputs, data_o, valid_o and plan_o of four carriers with
        retunes, an error plan and full-scale bursts, clock by clock
        against the bit-exact model
-     - 55,261 samples equal; pass
+     - 55,243 samples equal; pass
    * - test-fe-sections
      - the section properties as concurrent SVA at full width, with the
        single-multiplier section against the serial section in both modes

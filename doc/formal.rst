@@ -167,12 +167,12 @@ Look-ahead allpass
    * - formal-fe-exact
      - with widths that do not round, the look-ahead section equals the
        original serial allpass y[n] = a x[n] + x[n-1] - a y[n-1]
-     - 20 bits, a = 5/8, inputs scaled by 2^12, smtbmc bitwuzla, bmc 6 (two
+     - 20 bits, a = 5/8, inputs scaled by 2^12, smtbmc bitwuzla, bmc 7 (two
        clocks, four samples, from reset)
    * - formal-fe-decay
      - from any state, with zero input the output of the serial section
        (iw_fe_ap_serial) is zero from clock 30 on and that of the look-ahead
-       section from clock 18 on
+       section from clock 19 on
      - 8 bits, a = 7/8, smtbmc bitwuzla, bmc 32
    * - formal-fe-decay-single
      - from any state, with zero input every register of the stage-2
@@ -186,9 +186,10 @@ Look-ahead allpass
      - 8 bits, bmc 9 from reset (bounded, deeper runs did not finish in ten
        minutes)
 
-formal-fe-unfold reads previous_q, now_q, middle_q, feed_q and
-output_q of the look-ahead section by name, because the common starting state
-is stated on them. Its serial form writes the feed-forward term v[n] with the
+formal-fe-unfold reads previous_q, now_q, middle_q, feed_q, base_q, carry_q
+and output_q of the look-ahead section by name, because the common starting
+state is stated on them. It also proves that carry_q is set only with a
+negative base_q. Its serial form writes the feed-forward term v[n] with the
 difference x[n] - x[n-2], as the section does, which gives the same integer
 as the three products given under Allpass sections in the front end chapter.
 With the three products the solver had not finished after five minutes.

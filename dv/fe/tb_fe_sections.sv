@@ -67,29 +67,33 @@ module tb_fe_sections;
     return truncated[DataW-1:0];
   endfunction
 
-  // the serial form sees each pair one clock late, as the section does after its operand stage
+  // the serial form sees each pair one clock late, as the section does after its operand stage,
+  // and its result is compared one clock later, after the section's output register
   pair_t arriving_q;
   pair_t history_q;
   pair_t pending_q;
   pair_t serial_q;
+  pair_t serial_late_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arriving_q <= '0;
-      history_q  <= '0;
-      pending_q  <= '0;
-      serial_q   <= '0;
+      arriving_q    <= '0;
+      history_q     <= '0;
+      pending_q     <= '0;
+      serial_q      <= '0;
+      serial_late_q <= '0;
     end else begin
-      arriving_q  <= loop_in;
-      history_q   <= pending_q;
-      pending_q   <= arriving_q;
-      serial_q[0] <= step(pending_q[0], history_q[1], history_q[0], serial_q[0]);
-      serial_q[1] <= step(pending_q[1], pending_q[0], history_q[1], serial_q[1]);
+      arriving_q    <= loop_in;
+      history_q     <= pending_q;
+      pending_q     <= arriving_q;
+      serial_q[0]   <= step(pending_q[0], history_q[1], history_q[0], serial_q[0]);
+      serial_q[1]   <= step(pending_q[1], pending_q[0], history_q[1], serial_q[1]);
+      serial_late_q <= serial_q;
     end
   end
 
   UnfoldMatchesSerial :
-  assert property (@(posedge clk) disable iff (!rst_n) loop_out == serial_q)
+  assert property (@(posedge clk) disable iff (!rst_n) loop_out == serial_late_q)
   else $error("unfolded section differs from the serial form");
 
   // single-multiplier section in both modes against the serial section, clock by clock
@@ -191,6 +195,7 @@ module tb_fe_sections;
   exact_t [1:0]            exact_q;
   exact_t [1:0]            exact_late_q;
   exact_t [1:0]            exact_later_q;
+  exact_t [1:0]            exact_last_q;
   logic   [1:0]            exact_clean;
   int                      exact_clock;
 
@@ -232,6 +237,7 @@ module tb_fe_sections;
       exact_q      <= '0;
       exact_late_q  <= '0;
       exact_later_q <= '0;
+      exact_last_q  <= '0;
       exact_clock   <= 0;
     end else begin
       exact_x_q    <= exact_t'(signed'(exact_in[1]));
@@ -239,6 +245,7 @@ module tb_fe_sections;
       exact_q      <= exact_d;
       exact_late_q  <= exact_q;
       exact_later_q <= exact_late_q;
+      exact_last_q  <= exact_later_q;
       exact_clock   <= exact_clock + 1;
     end
   end
@@ -250,9 +257,9 @@ module tb_fe_sections;
 
   LookaheadIsExact :
   assert property (@(posedge clk) disable iff (!exact_rst_n)
-      exact_clock >= 3 && exact_clock < ExactDepth + 3
-      |-> (exact_t'(signed'(exact_out[0])) == exact_later_q[0]
-           && exact_t'(signed'(exact_out[1])) == exact_later_q[1]))
+      exact_clock >= 4 && exact_clock < ExactDepth + 4
+      |-> (exact_t'(signed'(exact_out[0])) == exact_last_q[0]
+           && exact_t'(signed'(exact_out[1])) == exact_last_q[1]))
   else $error("look-ahead section differs from the exact serial allpass");
 
   // zero input decays, both section types with the largest coefficient
@@ -297,6 +304,7 @@ module tb_fe_sections;
                              && u_decay_serial.output_q == '0;
   assign loop_state_zero = u_decay_loop.previous_q == '0 && u_decay_loop.now_q == '0
                            && u_decay_loop.middle_q == '0 && u_decay_loop.feed_q == '0
+                           && u_decay_loop.base_q == '0 && u_decay_loop.carry_q == '0
                            && u_decay_loop.output_q == '0;
 
   SerialDecays :

@@ -13,7 +13,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from iwmodel import fe as model  # noqa: E402
 
 # timing of the front-end page
-TIMING = {"latency": 24, "restart_skip": -7, "plan_latency": 4, "settle": 513}
+TIMING = {"latency": 27, "restart_skip": -10, "plan_latency": 4, "settle": 513}
 
 
 def main():
@@ -68,10 +68,10 @@ def main():
                                        enables, args.seed)
     first = model.stage1(samples)
 
-    # stage-1 pair k is seen at clock k + 11
+    # stage-1 pair k is seen at clock k + 14
     compared = 0
     for kind, name in ((model.LOWPASS, "LP"), (model.BANDPASS, "BP"), (model.HIGHPASS, "HP")):
-        rtl = stage1[11:, :, kind].reshape(-1)
+        rtl = stage1[14:, :, kind].reshape(-1)
         expected = np.array(first[kind][:rtl.size])
         bad = np.flatnonzero(rtl != expected)
         compared += rtl.size

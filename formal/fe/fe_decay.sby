@@ -1,5 +1,5 @@
 # zero input from any state, a = 7/8 at 8 bits: the serial output is zero from clock 30
-# on and the look-ahead output from clock 18 on, bmc depth 32
+# on and the look-ahead output from clock 19 on, bmc depth 32
 [options]
 mode bmc
 depth 32

@@ -1,8 +1,8 @@
 # look-ahead section against the original serial allpass with non-rounding widths,
-# a = 5/8, inputs scaled by 2^12, 2 clocks (4 samples) from reset, bmc depth 6
+# a = 5/8, inputs scaled by 2^12, 2 clocks (4 samples) from reset, bmc depth 7
 [options]
 mode bmc
-depth 6
+depth 7
 timeout 420
 
 [engines]

@@ -4,7 +4,7 @@ module iw_fe_decay_prove #(
     parameter longint unsigned Coef = 64'd7,
     // clocks of zero input after which every register is zero
     parameter int unsigned SerialBound = 30,
-    parameter int unsigned LookaheadBound = 18
+    parameter int unsigned LookaheadBound = 19
 ) (
     input logic clk_i
 );

@@ -46,6 +46,7 @@ module iw_fe_exact_prove #(
   wide_t [1:0] reference_q;
   wide_t [1:0] reference_late_q;
   wide_t [1:0] reference_later_q;
+  wide_t [1:0] reference_last_q;
   logic [1:0] exact;
 
   always_comb begin
@@ -72,6 +73,7 @@ module iw_fe_exact_prove #(
       reference_q       <= '0;
       reference_late_q  <= '0;
       reference_later_q <= '0;
+      reference_last_q  <= '0;
       clock_q           <= '0;
     end else begin
       last_x_q          <= wide_t'(signed'(data[1]));
@@ -79,18 +81,19 @@ module iw_fe_exact_prove #(
       reference_q       <= reference_d;
       reference_late_q  <= reference_q;
       reference_later_q <= reference_late_q;
+      reference_last_q  <= reference_later_q;
       if (clock_q != '1) clock_q <= clock_q + 8'd1;
     end
   end
 
-  // the section output lags its input by three clocks
+  // the section output lags its input by four clocks
   always_comb begin
     if (rst_ni && clock_q < 8'(Depth)) begin
       assert (exact == 2'b11);
     end
-    if (rst_ni && clock_q >= 8'd3 && clock_q < 8'(Depth + 3)) begin
-      assert (wide_t'(signed'(section_out[0])) == reference_later_q[0]);
-      assert (wide_t'(signed'(section_out[1])) == reference_later_q[1]);
+    if (rst_ni && clock_q >= 8'd4 && clock_q < 8'(Depth + 4)) begin
+      assert (wide_t'(signed'(section_out[0])) == reference_last_q[0]);
+      assert (wide_t'(signed'(section_out[1])) == reference_last_q[1]);
     end
   end
 

@@ -63,12 +63,14 @@ module iw_fe_unfold_prove #(
   endfunction
 
   // serial form: samples x[2k], x[2k+1] wait in pending, x[2k-2], x[2k-1] in history and
-  // x[2k-4], x[2k-3] in oldest, as the section's operand stage delays the feed-forward term
+  // x[2k-4], x[2k-3] in oldest, as the section's operand stage delays the feed-forward term;
+  // the section's output register delays the result by one more clock
   pair_t oldest_q;
   pair_t history_q;
   pair_t pending_q;
   pair_t output_q;
   pair_t output_d;
+  pair_t output_late_q;
   sum_t  feed_now0;
   sum_t  feed_now1;
   logic  first_q = 1'b1;
@@ -82,12 +84,18 @@ module iw_fe_unfold_prove #(
   end
 
   always_ff @(posedge clk_i) begin
-    oldest_q  <= history_q;
-    history_q <= pending_q;
-    pending_q <= data_i;
-    output_q  <= output_d;
-    first_q   <= 1'b0;
+    oldest_q      <= history_q;
+    history_q     <= pending_q;
+    pending_q     <= data_i;
+    output_q      <= output_d;
+    output_late_q <= output_q;
+    first_q       <= 1'b0;
   end
+
+  // the section holds its loop value as a base and an increment
+  function automatic logic [DataW-1:0] loop_value(int phase);
+    return u_dut.base_q[phase] + DataW'(u_dut.carry_q[phase]);
+  endfunction
 
   // any common starting state
   always_comb begin
@@ -99,12 +107,20 @@ module iw_fe_unfold_prove #(
       assume (u_dut.middle_q[1] == pending_q[0]);
       assume (u_dut.feed_q[0] == feed_now0);
       assume (u_dut.feed_q[1] == feed_now1);
-      assume (u_dut.output_q == output_q);
+      assume (loop_value(0) == output_q[0]);
+      assume (loop_value(1) == output_q[1]);
+      assume (!u_dut.carry_q[0] || u_dut.base_q[0][DataW-1]);
+      assume (!u_dut.carry_q[1] || u_dut.base_q[1][DataW-1]);
+      assume (u_dut.output_q == output_late_q);
     end
   end
 
   always_comb begin
-    assert (section_out == output_q);
+    assert (section_out == output_late_q);
+    assert (loop_value(0) == output_q[0]);
+    assert (loop_value(1) == output_q[1]);
+    assert (!u_dut.carry_q[0] || u_dut.base_q[0][DataW-1]);
+    assert (!u_dut.carry_q[1] || u_dut.base_q[1][DataW-1]);
     assert (u_dut.previous_q == pending_q);
     assert (u_dut.now_q[0] == now_term(pending_q[0], history_q[0]));
     assert (u_dut.now_q[1] == now_term(pending_q[1], history_q[1]));

@@ -27,6 +27,10 @@ module iw_fe_ap_lookahead #(
   logic        [1:0][      DataW-1:0]            middle_d;
   logic signed [1:0][       SumW-1:0]            feed_q;
   logic signed [1:0][       SumW-1:0]            feed_d;
+  logic        [1:0][      DataW-1:0]            base_q;
+  logic        [1:0][      DataW-1:0]            base_d;
+  logic        [1:0]                             carry_q;
+  logic        [1:0]                             carry_d;
   logic        [1:0][      DataW-1:0]            output_q;
   logic        [1:0][      DataW-1:0]            output_d;
 
@@ -39,6 +43,7 @@ module iw_fe_ap_lookahead #(
   for (genvar phase = 0; phase < 2; phase++) begin : g_phase
     logic signed [DifferenceW-1:0] difference;
     logic signed [       SumW-1:0] sum;
+    logic signed [      DataW-1:0] unused_data;
 
     // The feed-forward term 2^14 C (x[n] - x[n-2]) + (2^28 - C^2) x[n-1] takes two clocks. The
     // first forms the product of the difference, the second adds the product of x[n-1].
@@ -52,6 +57,7 @@ module iw_fe_ap_lookahead #(
         .Coef(CoefShifted)
     ) u_now_mul (
         .data_i     (difference),
+        .carry_i    (1'b0),
         .alternate_i(1'b0),
         .addend_i   ('0),
         .sum_o      (now_d[phase])
@@ -63,18 +69,22 @@ module iw_fe_ap_lookahead #(
         .Coef(Complement)
     ) u_last_mul (
         .data_i     (middle_q[phase]),
+        .carry_i    (1'b0),
         .alternate_i(1'b0),
         .addend_i   (now_q[phase]),
         .sum_o      (feed_d[phase])
     );
 
     // loop over two samples
+    // The loop holds y[n-2] as base_q + carry_q and multiplies both parts, so the increment of
+    // the truncation stays out of the loop. It is added on the way to the output register.
     iw_fe_cmul #(
         .InW (DataW),
         .OutW(SumW),
         .Coef(CoefSquare)
     ) u_loop_mul (
-        .data_i     (output_q[phase]),
+        .data_i     (base_q[phase]),
+        .carry_i    (carry_q[phase]),
         .alternate_i(1'b0),
         .addend_i   (feed_q[phase]),
         .sum_o      (sum)
@@ -85,9 +95,13 @@ module iw_fe_ap_lookahead #(
         .ShiftW(ShiftW),
         .DataW (DataW)
     ) u_quantize (
-        .sum_i (sum),
-        .data_o(output_d[phase])
+        .sum_i  (sum),
+        .data_o (unused_data),
+        .base_o (base_d[phase]),
+        .carry_o(carry_d[phase])
     );
+
+    assign output_d[phase] = base_q[phase] + DataW'(carry_q[phase]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -96,12 +110,16 @@ module iw_fe_ap_lookahead #(
       now_q      <= '0;
       middle_q   <= '0;
       feed_q     <= '0;
+      base_q     <= '0;
+      carry_q    <= '0;
       output_q   <= '0;
     end else begin
       previous_q <= data_i;
       now_q      <= now_d;
       middle_q   <= middle_d;
       feed_q     <= feed_d;
+      base_q     <= base_d;
+      carry_q    <= carry_d;
       output_q   <= output_d;
     end
   end
@@ -110,6 +128,11 @@ module iw_fe_ap_lookahead #(
 
   `IW_ASSERT(
       ZeroHolds,
-      (data_i == '0 && previous_q == '0 && now_q == '0 && middle_q == '0 && feed_q == '0 && output_q == '0) |=> (output_q == '0))
+      (data_i == '0 && previous_q == '0 && now_q == '0 && middle_q == '0 && feed_q == '0 && base_q == '0 && carry_q == '0) |=> (base_q == '0 && carry_q == '0))
+
+  // the increment applies to a negative base only, so base_q + carry_q never wraps
+  for (genvar phase = 0; phase < 2; phase++) begin : g_carry_check
+    `IW_ASSERT(CarryOnNegative, !carry_q[phase] || base_q[phase][DataW-1])
+  end
 
 endmodule

@@ -65,6 +65,7 @@ module iw_fe_ap_single #(
         .Coef(HbCoef)
     ) u_input_mul (
         .data_i     (feed_input),
+        .carry_i    (1'b0),
         .alternate_i(1'b0),
         .addend_i   (SumW'(input_q) <<< CoefFracW),
         .sum_o      (feed_d)
@@ -111,18 +112,24 @@ module iw_fe_ap_single #(
       .Negate (1'b1)
   ) u_loop_mul (
       .data_i     (operand),
+      .carry_i    (1'b0),
       .alternate_i(halfband_q),
       .addend_i   (addend),
       .sum_o      (sum)
   );
+
+  logic signed [DataW-1:0] unused_base;
+  logic                    unused_carry;
 
   iw_fe_quantize #(
       .SumW  (SumW),
       .ShiftW(CoefFracW),
       .DataW (DataW)
   ) u_quantize (
-      .sum_i (sum),
-      .data_o(output_d)
+      .sum_i  (sum),
+      .data_o (output_d),
+      .base_o (unused_base),
+      .carry_o(unused_carry)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -8,6 +8,8 @@ module iw_fe_cmul #(
     parameter bit Negate = 1'b0
 ) (
     input  logic signed [ InW-1:0] data_i,
+    // adds one to data_i, only without AltCoef
+    input  logic                   carry_i,
     input  logic                   alternate_i,
     input  logic signed [OutW-1:0] addend_i,
     output logic signed [OutW-1:0] sum_o
@@ -45,6 +47,7 @@ module iw_fe_cmul #(
 
   localparam digits_t Digits = csd_digits(Coef);
   localparam digits_t AltDigits = csd_digits(AltCoef);
+  localparam logic signed [OutW-1:0] CarryTerm = Negate ? -OutW'(Coef) : OutW'(Coef);
 
   logic signed [OutW-1:0] extended;
 
@@ -66,9 +69,13 @@ module iw_fe_cmul #(
           sum_o = sum_o - (extended <<< position);
         end
       end
-      sum_o = sum_o + addend_i;
+      sum_o = sum_o + (carry_i ? CarryTerm : '0) + addend_i;
     end
   end else begin : g_dual
+    logic unused_carry;
+
+    assign unused_carry = carry_i;
+
     // Each position adds and subtracts a gated term, so the sum stays one multi-operand add,
     // which synthesis builds as a carry-save tree, and only the terms depend on the choice.
     function automatic logic signed [OutW-1:0] term(int position, int sign, logic alternate,

@@ -4,7 +4,9 @@ module iw_fe_quantize #(
     parameter int unsigned DataW = 20
 ) (
     input  logic signed [ SumW-1:0] sum_i,
-    output logic signed [DataW-1:0] data_o
+    output logic signed [DataW-1:0] data_o,
+    output logic signed [DataW-1:0] base_o,
+    output logic                    carry_o
 );
 
   `include "iw_assert.svh"
@@ -17,7 +19,6 @@ module iw_fe_quantize #(
   logic                    round_up;
   logic                    above;
   logic                    below;
-  logic                    edge_below;
   logic        [DataW-1:0] truncated;
 
   // truncate toward zero
@@ -27,19 +28,32 @@ module iw_fe_quantize #(
   assign round_up    = sum_i[SumW-1] && sum_i[ShiftW-1:0] != '0;
   assign truncated   = floor_value[DataW-1:0] + DataW'(round_up);
 
-  // saturate, a rounded-up value is never above the range and leaves it below only from
-  // floor values under MinValue - 1
-  assign above      = floor_value > MaxValue;
-  assign below      = floor_value < MinValue;
-  assign edge_below = floor_value == MinValue - HighW'(1);
+  // saturate, a value moved up is never above the range, and a floor below the range gives
+  // MinValue whether it moves up or not
+  assign above = floor_value > MaxValue;
+  assign below = floor_value < MinValue;
 
   always_comb begin
     if (above) begin
       data_o = MaxValue[DataW-1:0];
-    end else if (below && !(edge_below && round_up)) begin
+    end else if (below) begin
       data_o = MinValue[DataW-1:0];
     end else begin
       data_o = truncated;
+    end
+  end
+
+  // the same result as base_o + carry_o, for a loop that adds the increment in its next product
+  always_comb begin
+    if (above) begin
+      base_o  = MaxValue[DataW-1:0];
+      carry_o = 1'b0;
+    end else if (below) begin
+      base_o  = MinValue[DataW-1:0];
+      carry_o = 1'b0;
+    end else begin
+      base_o  = floor_value[DataW-1:0];
+      carry_o = round_up;
     end
   end
 

@@ -16,7 +16,7 @@ module iw_fe_stage1
 
   `include "iw_assert.svh"
 
-  localparam int unsigned SectionDelay = 3;
+  localparam int unsigned SectionDelay = 4;
   localparam int unsigned BranchDelay = Sections * SectionDelay;
   localparam logic signed [DataW+1:0] MaxValue = (DataW + 2)'((64'sd1 <<< (DataW - 1)) - 1);
   localparam logic signed [DataW+1:0] MinValue = -(DataW + 2)'(64'sd1 <<< (DataW - 1));
@@ -98,6 +98,7 @@ module iw_fe_stage1
     for (genvar section = 0; section < Sections; section++) begin : g_section
       logic [DataW-1:0] section_out;
       logic [DataW-1:0] section_q;
+      logic [DataW-1:0] delay_q;
 
       iw_fe_ap_serial #(
           .DataW    (DataW),
@@ -112,17 +113,19 @@ module iw_fe_stage1
           .data_o  (section_out)
       );
 
-      // A register after each serial section keeps the next section's products off its loop
-      // output and makes the branch as long as a look-ahead branch.
+      // Two registers after each serial section keep the next section's products off its loop
+      // output and make the branch as long as a look-ahead branch.
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           section_q <= '0;
+          delay_q   <= '0;
         end else begin
           section_q <= section_out;
+          delay_q   <= section_q;
         end
       end
 
-      assign bp_chain[branch][section+1] = section_q;
+      assign bp_chain[branch][section+1] = delay_q;
     end
     assign bp_branch[branch] = bp_chain[branch][Sections];
   end
