@@ -113,13 +113,15 @@ coefficient and are formed in the RTL from C itself. With unlimited word
 length it has exactly the transfer function of the serial section. Sample n
 and sample n + 1 arrive in the same clock, so the even and odd samples form
 two independent loops, each holding one constant multiply by C^2 and one add.
-v[n] is formed as 2^14 C (X[n] - X[n-2]) + (2^28 - C^2) X[n-1], the same
-integer, over two clocks. The first clock registers the product of the
-difference together with X[n-1], and the second adds the product of X[n-1]
-and registers v[n]. The loop register holds y[n-2] as a base b and an
-increment c (one bit) with y[n-2] = b + c, and the loop multiplies both
-parts, C^2 b + C^2 c, so the increment of the truncation is not in the loop.
-b + c is formed in the next clock in an output register.
+v[n] is formed over two clocks as 2^14 C (X[n] - X[n-2]) + (2^28 - C^2)
+X[n-1], which is the same integer. The first clock registers the product of
+the difference together with X[n-1], and the second adds the product of
+X[n-1] and registers v[n].
+
+The loop register holds y[n-2] as a base b and a one-bit increment c, with
+y[n-2] = b + c. The loop multiplies both parts, so the increment that the
+truncation may add is not computed inside the loop. An output register takes
+b + c one clock later.
 
 Section forms
 ~~~~~~~~~~~~~
@@ -241,11 +243,11 @@ p0 and p1 the branch outputs:
    highpass  H[m] = sat(round(p0[m] - p1[m], 1), 20)
 
 Bandpass. The four branches run at one sample per clock through serial
-sections. Two registers follow each section, so a bandpass branch takes
-twelve clocks like a halfband branch, and the next section's products are
-driven from a register rather than from the loop output. Their inputs are taken straight from the lanes:
-s0[q] = X[4q], s1[q] = X[4q+1], s2[q] = X[4q-2] and s3[q] = X[4q-1]. With g0
-to g3 the branch outputs:
+sections. Their inputs are taken straight from the lanes:
+s0[q] = X[4q], s1[q] = X[4q+1], s2[q] = X[4q-2] and s3[q] = X[4q-1]. Two
+registers follow each section, so a bandpass branch takes twelve clocks like
+a halfband branch, and the next section's products are driven from a
+register rather than from the loop output. With g0 to g3 the branch outputs:
 
 .. code-block:: text
 
