@@ -657,11 +657,11 @@ rules above and the bit-exact transaction model (dv/model/iwmodel/fe.py).
    * - test-fe-alias
      - swept-tone alias attenuation of every stage choice, stage 1 at its
        own output and stage 2 behind a stage-1 halfband, target 74 dB
-     - stage 1 LP 77.72, BP 76.77, HP 77.45 dB; stage 2 LP 77.56,
-       BP 76.76, HP 77.50 dB; pass
+     - stage 1 LP 77.73, BP 76.77, HP 77.45 dB; stage 2 LP 77.54,
+       BP 76.77, HP 77.50 dB; pass
    * - test-fe-alias-chain
      - the same through the whole chain of eight plans, target 74 dB
-     - BP-LP 75.66 dB, the other seven 76.76 to 78.02 dB; pass
+     - BP-LP 75.67 dB, the other seven 76.77 to 78.03 dB; pass
    * - test-fe-planner
      - 430 restarts: every threshold and one word either side at both
        stages, the residual limits of every stage-2 filter, the
