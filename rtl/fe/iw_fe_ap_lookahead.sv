@@ -20,22 +20,22 @@ module iw_fe_ap_lookahead #(
   localparam int unsigned DifferenceW = DataW + 1;
 
   // samples n-2 (phase 0) and n-1 (phase 1) of the previous clock
-  logic        [1:0][      DataW-1:0]            previous_q;
-  logic signed [1:0][       SumW-1:0]            now_q;
-  logic signed [1:0][       SumW-1:0]            now_d;
-  logic        [1:0][      DataW-1:0]            middle_q;
-  logic        [1:0][      DataW-1:0]            middle_d;
-  logic signed [1:0][       SumW-1:0]            feed_q;
-  logic signed [1:0][       SumW-1:0]            feed_d;
-  logic        [1:0][      DataW-1:0]            base_q;
-  logic        [1:0][      DataW-1:0]            base_d;
-  logic        [1:0]                             carry_q;
-  logic        [1:0]                             carry_d;
-  logic        [1:0][      DataW-1:0]            output_q;
-  logic        [1:0][      DataW-1:0]            output_d;
+  logic        [1:0][DataW-1:0]            previous_q;
+  logic signed [1:0][ SumW-1:0]            now_q;
+  logic signed [1:0][ SumW-1:0]            now_d;
+  logic        [1:0][DataW-1:0]            middle_q;
+  logic        [1:0][DataW-1:0]            middle_d;
+  logic signed [1:0][ SumW-1:0]            feed_q;
+  logic signed [1:0][ SumW-1:0]            feed_d;
+  logic        [1:0][DataW-1:0]            base_q;
+  logic        [1:0][DataW-1:0]            base_d;
+  logic        [1:0]                       carry_q;
+  logic        [1:0]                       carry_d;
+  logic        [1:0][DataW-1:0]            output_q;
+  logic        [1:0][DataW-1:0]            output_d;
 
   // history seen by each phase, index 0 is x[n], 1 is x[n-1], 2 is x[n-2]
-  logic signed [1:0][            2:0][DataW-1:0] history;
+  logic signed [1:0][      2:0][DataW-1:0] history;
 
   assign history[0] = {previous_q[0], previous_q[1], data_i[0]};
   assign history[1] = {previous_q[1], data_i[0], data_i[1]};

@@ -1,7 +1,7 @@
 module iw_fe_quantize #(
-    parameter int unsigned SumW = 36,
+    parameter int unsigned SumW   = 36,
     parameter int unsigned ShiftW = 14,
-    parameter int unsigned DataW = 20
+    parameter int unsigned DataW  = 20
 ) (
     input  logic signed [ SumW-1:0] sum_i,
     output logic signed [DataW-1:0] data_o,
