@@ -115,9 +115,8 @@ and sample n + 1 arrive in the same clock, so the even and odd samples form
 two independent loops, each holding one constant multiply by C^2 and one add.
 v[n] is formed over two clocks as 2^14 C (X[n] - X[n-2]) + (2^28 - C^2)
 X[n-1], which is the same integer. The first clock registers the product of
-the difference and the product of X[n-1] in two parts, one with the digits
-of 2^28 - C^2 below 2^14 and one with the rest. The second clock adds the
-three and registers v[n].
+the difference together with X[n-1], and the second adds the product of
+X[n-1] and registers v[n].
 
 The loop register holds y[n-2] as a base b and a one-bit increment c, with
 y[n-2] = b + c. The loop multiplies both parts, so the increment that the

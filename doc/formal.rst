@@ -186,10 +186,9 @@ Look-ahead allpass
      - 8 bits, bmc 9 from reset (bounded, deeper runs did not finish in ten
        minutes)
 
-formal-fe-unfold reads previous_q, now_q, low_q, high_q, feed_q, base_q,
-carry_q and output_q of the look-ahead section by name, because the common
-starting state is stated on them. Of low_q and high_q only the sum is
-stated. It also proves that carry_q is set only with a
+formal-fe-unfold reads previous_q, now_q, middle_q, feed_q, base_q, carry_q
+and output_q of the look-ahead section by name, because the common starting
+state is stated on them. It also proves that carry_q is set only with a
 negative base_q. Its serial form writes the feed-forward term v[n] with the
 difference x[n] - x[n-2], as the section does, which gives the same integer
 as the three products given under Allpass sections in the front end chapter.

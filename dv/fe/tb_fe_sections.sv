@@ -303,8 +303,7 @@ module tb_fe_sections;
   assign serial_state_zero = u_decay_serial.input_q == '0 && u_decay_serial.feed_q == '0
                              && u_decay_serial.output_q == '0;
   assign loop_state_zero = u_decay_loop.previous_q == '0 && u_decay_loop.now_q == '0
-                           && u_decay_loop.low_q == '0 && u_decay_loop.high_q == '0
-                           && u_decay_loop.feed_q == '0
+                           && u_decay_loop.middle_q == '0 && u_decay_loop.feed_q == '0
                            && u_decay_loop.base_q == '0 && u_decay_loop.carry_q == '0
                            && u_decay_loop.output_q == '0;
 

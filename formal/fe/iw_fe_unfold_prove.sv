@@ -103,8 +103,8 @@ module iw_fe_unfold_prove #(
       assume (u_dut.previous_q == pending_q);
       assume (u_dut.now_q[0] == now_term(pending_q[0], history_q[0]));
       assume (u_dut.now_q[1] == now_term(pending_q[1], history_q[1]));
-      assume (u_dut.low_q[0] + u_dut.high_q[0] == Complement * ext(history_q[1]));
-      assume (u_dut.low_q[1] + u_dut.high_q[1] == Complement * ext(pending_q[0]));
+      assume (u_dut.middle_q[0] == history_q[1]);
+      assume (u_dut.middle_q[1] == pending_q[0]);
       assume (u_dut.feed_q[0] == feed_now0);
       assume (u_dut.feed_q[1] == feed_now1);
       assume (loop_value(0) == output_q[0]);
@@ -124,8 +124,8 @@ module iw_fe_unfold_prove #(
     assert (u_dut.previous_q == pending_q);
     assert (u_dut.now_q[0] == now_term(pending_q[0], history_q[0]));
     assert (u_dut.now_q[1] == now_term(pending_q[1], history_q[1]));
-    assert (u_dut.low_q[0] + u_dut.high_q[0] == Complement * ext(history_q[1]));
-    assert (u_dut.low_q[1] + u_dut.high_q[1] == Complement * ext(pending_q[0]));
+    assert (u_dut.middle_q[0] == history_q[1]);
+    assert (u_dut.middle_q[1] == pending_q[0]);
     assert (u_dut.feed_q[0] == feed_now0);
     assert (u_dut.feed_q[1] == feed_now1);
   end

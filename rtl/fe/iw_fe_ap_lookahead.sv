@@ -18,17 +18,13 @@ module iw_fe_ap_lookahead #(
   localparam int unsigned ShiftW = 2 * CoefFracW;
   localparam int unsigned SumW = DataW + ShiftW + 2;
   localparam int unsigned DifferenceW = DataW + 1;
-  // digit positions of the low part of 2^28 - C^2, the rest form the high part
-  localparam longint unsigned LowPositions = (64'd1 << CoefFracW) - 1;
 
   // samples n-2 (phase 0) and n-1 (phase 1) of the previous clock
   logic        [1:0][DataW-1:0]            previous_q;
   logic signed [1:0][ SumW-1:0]            now_q;
   logic signed [1:0][ SumW-1:0]            now_d;
-  logic signed [1:0][ SumW-1:0]            low_q;
-  logic signed [1:0][ SumW-1:0]            low_d;
-  logic signed [1:0][ SumW-1:0]            high_q;
-  logic signed [1:0][ SumW-1:0]            high_d;
+  logic        [1:0][DataW-1:0]            middle_q;
+  logic        [1:0][DataW-1:0]            middle_d;
   logic signed [1:0][ SumW-1:0]            feed_q;
   logic signed [1:0][ SumW-1:0]            feed_d;
   logic        [1:0][DataW-1:0]            base_q;
@@ -50,10 +46,10 @@ module iw_fe_ap_lookahead #(
     logic signed [      DataW-1:0] unused_data;
 
     // The feed-forward term 2^14 C (x[n] - x[n-2]) + (2^28 - C^2) x[n-1] takes two clocks. The
-    // first forms the product of the difference and the product of x[n-1] in two parts, the
-    // second adds the three.
+    // first forms the product of the difference, the second adds the product of x[n-1].
     assign difference = DifferenceW'(signed'(history[phase][0])) -
         DifferenceW'(signed'(history[phase][2]));
+    assign middle_d[phase] = history[phase][1];
 
     iw_fe_cmul #(
         .InW (DifferenceW),
@@ -68,32 +64,16 @@ module iw_fe_ap_lookahead #(
     );
 
     iw_fe_cmul #(
-        .InW         (DataW),
-        .OutW        (SumW),
-        .Coef        (Complement),
-        .PositionMask(LowPositions)
-    ) u_low_mul (
-        .data_i     (history[phase][1]),
+        .InW (DataW),
+        .OutW(SumW),
+        .Coef(Complement)
+    ) u_last_mul (
+        .data_i     (middle_q[phase]),
         .carry_i    (1'b0),
         .alternate_i(1'b0),
-        .addend_i   ('0),
-        .sum_o      (low_d[phase])
+        .addend_i   (now_q[phase]),
+        .sum_o      (feed_d[phase])
     );
-
-    iw_fe_cmul #(
-        .InW         (DataW),
-        .OutW        (SumW),
-        .Coef        (Complement),
-        .PositionMask(~LowPositions)
-    ) u_high_mul (
-        .data_i     (history[phase][1]),
-        .carry_i    (1'b0),
-        .alternate_i(1'b0),
-        .addend_i   ('0),
-        .sum_o      (high_d[phase])
-    );
-
-    assign feed_d[phase] = now_q[phase] + low_q[phase] + high_q[phase];
 
     // loop over two samples
     // The loop holds y[n-2] as base_q + carry_q and multiplies both parts, so the increment of
@@ -128,8 +108,7 @@ module iw_fe_ap_lookahead #(
     if (!rst_ni) begin
       previous_q <= '0;
       now_q      <= '0;
-      low_q      <= '0;
-      high_q     <= '0;
+      middle_q   <= '0;
       feed_q     <= '0;
       base_q     <= '0;
       carry_q    <= '0;
@@ -137,8 +116,7 @@ module iw_fe_ap_lookahead #(
     end else begin
       previous_q <= data_i;
       now_q      <= now_d;
-      low_q      <= low_d;
-      high_q     <= high_d;
+      middle_q   <= middle_d;
       feed_q     <= feed_d;
       base_q     <= base_d;
       carry_q    <= carry_d;
@@ -150,7 +128,7 @@ module iw_fe_ap_lookahead #(
 
   `IW_ASSERT(
       ZeroHolds,
-      (data_i == '0 && previous_q == '0 && now_q == '0 && low_q == '0 && high_q == '0 && feed_q == '0 && base_q == '0 && carry_q == '0) |=> (base_q == '0 && carry_q == '0))
+      (data_i == '0 && previous_q == '0 && now_q == '0 && middle_q == '0 && feed_q == '0 && base_q == '0 && carry_q == '0) |=> (base_q == '0 && carry_q == '0))
 
   // the increment applies to a negative base only, so base_q + carry_q never wraps
   for (genvar phase = 0; phase < 2; phase++) begin : g_carry_check

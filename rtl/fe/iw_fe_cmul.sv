@@ -5,9 +5,7 @@ module iw_fe_cmul #(
     // second coefficient taken while alternate_i is set, zero for none
     parameter longint unsigned AltCoef = 64'd0,
     // subtract the product from the addend instead of adding it
-    parameter bit Negate = 1'b0,
-    // digit positions that take part, so that a product can be split over several adds
-    parameter longint unsigned PositionMask = '1
+    parameter bit Negate = 1'b0
 ) (
     input  logic signed [ InW-1:0] data_i,
     // adds one to data_i, only without AltCoef
@@ -42,31 +40,14 @@ module iw_fe_cmul #(
       if (Negate) begin
         digits[position] = -digits[position];
       end
-      if (!PositionMask[position]) begin
-        digits[position] = 0;
-      end
       rest = rest >> 1;
     end
     return digits;
   endfunction
 
-  // the constant that the digits stand for
-  function automatic logic signed [OutW-1:0] digit_sum(digits_t digits);
-    logic signed [OutW-1:0] value;
-    value = '0;
-    for (int position = 0; position < CoefW; position++) begin
-      if (digits[position] > 0) begin
-        value = value + (OutW'(1) <<< position);
-      end else if (digits[position] < 0) begin
-        value = value - (OutW'(1) <<< position);
-      end
-    end
-    return value;
-  endfunction
-
   localparam digits_t Digits = csd_digits(Coef);
   localparam digits_t AltDigits = csd_digits(AltCoef);
-  localparam logic signed [OutW-1:0] CarryTerm = digit_sum(Digits);
+  localparam logic signed [OutW-1:0] CarryTerm = Negate ? -OutW'(Coef) : OutW'(Coef);
 
   logic signed [OutW-1:0] extended;
 
