@@ -113,7 +113,15 @@ coefficient and are formed in the RTL from C itself. With unlimited word
 length it has exactly the transfer function of the serial section. Sample n
 and sample n + 1 arrive in the same clock, so the even and odd samples form
 two independent loops, each holding one constant multiply by C^2 and one add.
-v[n] is computed in the pipeline stage before the loop.
+v[n] is formed over two clocks as 2^14 C (X[n] - X[n-2]) + (2^28 - C^2)
+X[n-1], which is the same integer. The first clock registers the product of
+the difference together with X[n-1], and the second adds the product of
+X[n-1] and registers v[n].
+
+The loop register holds y[n-2] as a base b and a one-bit increment c, with
+y[n-2] = b + c. The loop multiplies both parts, so the increment that the
+truncation may add is not computed inside the loop. An output register takes
+b + c one clock later.
 
 Section forms
 ~~~~~~~~~~~~~
@@ -149,10 +157,31 @@ per nonzero digit of the constant in canonic signed-digit form. The terms
 are generated from the integers of the coefficient table, so a new table
 needs no change to the RTL. Each multiply is written as one multi-operand
 add, which synthesis builds as a carry-save tree with a single
-carry-propagate add. A section that serves both the halfband and the
-bandpass gates the terms of each digit position with its mode, so both
-coefficients share one tree. The quantizer after the loop sum truncates
-toward zero and then saturates to 20 bits.
+carry-propagate add. The addend of a loop (the registered feed-forward term)
+is one more operand of that add, so a loop holds one tree and one
+carry-propagate add before its quantizer. A section that serves both the
+halfband and the bandpass gates the terms of each digit position with its
+mode, so both coefficients share one tree.
+
+All three forms share one quantizer (iw_fe_quantize), which truncates the
+loop sum toward zero and then saturates it to 20 bits. A negative quotient
+with a nonzero remainder is incremented, and the range checks are made on
+the quotient before that increment, so they do not wait for its carry. The
+quantizer also gives its result as the base and increment used by the
+look-ahead loop. The increment is set only with a negative base, so b + c
+never wraps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Form
+     - Clocks from section input to output
+   * - serial
+     - 2
+   * - look-ahead
+     - 4
+   * - single-multiplier
+     - 2 (bandpass, per step), 1 (halfband)
 
 Coefficients
 ------------
@@ -215,8 +244,10 @@ p0 and p1 the branch outputs:
 
 Bandpass. The four branches run at one sample per clock through serial
 sections. Their inputs are taken straight from the lanes:
-s0[q] = X[4q], s1[q] = X[4q+1], s2[q] = X[4q-2] and s3[q] = X[4q-1]. With g0
-to g3 the branch outputs:
+s0[q] = X[4q], s1[q] = X[4q+1], s2[q] = X[4q-2] and s3[q] = X[4q-1]. Two
+registers follow each section, so a bandpass branch takes twelve clocks like
+a halfband branch, and the next section's products are driven from a
+register rather than from the loop output. With g0 to g3 the branch outputs:
 
 .. code-block:: text
 
@@ -228,7 +259,7 @@ structure. Only real arithmetic is used. A real tone at f in the bandpass
 passband appears at f - F/8 with unity gain, where F is the stage input rate.
 
 Samples m = 2k and m = 2k + 1 of all three outputs depend on ADC clocks up to
-k and are produced together.
+k and are produced together, on the stage-1 outputs in clock k + 14.
 
 Stage 2
 -------
@@ -286,6 +317,10 @@ Word widths
      - 21
      - 6
      - exact
+   * - look-ahead difference X[n] - X[n-2]
+     - 21
+     - 6
+     - exact
    * - look-ahead section sum
      - 50
      - 34
@@ -311,18 +346,18 @@ k" is the one sampled at rising edge k.
    * - Quantity
      - Value
    * - stage-2 output z[r] on data_o[c]
-     - clock r + 21, for every plan
+     - clock r + 27, for every plan
    * - new plan on plan_o[c] after a restart in clock t
      - clock t + 4
    * - first clock of valid_o[c] after a restart in clock t
      - clock t + 517, if the plan is ok
    * - stage-2 input after a restart in clock t
-     - U[m] for m >= 2 (t - 4), earlier samples read as zero
+     - U[m] for m >= 2 (t - 10), earlier samples read as zero
 
 restart_i[c] clears every register of carrier c's stage 2, and stage 1 never
 stops. The stage-2 input is held at zero until the new plan is loaded, so
 after a restart in clock t the carrier behaves as a stage 2 started from zero
-state whose input samples U[m] are zero for m < 2 (t - 4). Note that this
+state whose input samples U[m] are zero for m < 2 (t - 10). Note that this
 boundary lies before the restart because the stage-1 samples already in
 flight are used. valid_o[c] is low from clock t + 1 and rises in clock
 t + 517 when the plan is ok. It stays low while the plan is not ok. data_o[c]
@@ -583,11 +618,11 @@ there from its clock-by-clock equality with the serial section.
      - with inputs scaled so that nothing rounds, the look-ahead section
        equals the original serial allpass y[n] = a x[n] + x[n-1] - a y[n-1]
      - 20-bit words, a = 5/8, inputs 4-bit values times 2^12
-     - 2 clocks (4 samples) from reset, bmc depth 5
+     - 2 clocks (4 samples) from reset, bmc depth 7
    * - formal-fe-decay
      - from any state and with zero input, every register of the serial
        section is zero after 30 clocks and of the look-ahead section after
-       18 clocks
+       19 clocks
      - 8-bit words, a = 7/8
      - bmc depth 32
    * - formal-fe-decay-single
@@ -622,11 +657,11 @@ rules above and the bit-exact transaction model (dv/model/iwmodel/fe.py).
    * - test-fe-alias
      - swept-tone alias attenuation of every stage choice, stage 1 at its
        own output and stage 2 behind a stage-1 halfband, target 74 dB
-     - stage 1 LP 77.71, BP 76.77, HP 77.45 dB; stage 2 LP 77.57,
-       BP 76.76, HP 77.50 dB; pass
+     - stage 1 LP 77.73, BP 76.77, HP 77.45 dB; stage 2 LP 77.54,
+       BP 76.77, HP 77.50 dB; pass
    * - test-fe-alias-chain
      - the same through the whole chain of eight plans, target 74 dB
-     - BP-LP 75.66 dB, the other seven 76.76 to 78.02 dB; pass
+     - BP-LP 75.67 dB, the other seven 76.77 to 78.03 dB; pass
    * - test-fe-planner
      - 430 restarts: every threshold and one word either side at both
        stages, the residual limits of every stage-2 filter, the
@@ -646,7 +681,7 @@ rules above and the bit-exact transaction model (dv/model/iwmodel/fe.py).
      - stage-1 outputs, data_o, valid_o and plan_o of four carriers with
        retunes, an error plan and full-scale bursts, clock by clock
        against the bit-exact model
-     - 55,279 samples equal; pass
+     - 55,243 samples equal; pass
    * - test-fe-sections
      - the section properties as concurrent SVA at full width, with the
        single-multiplier section against the serial section in both modes
