@@ -50,29 +50,29 @@ Failing tests
        plan and report a configuration error. The outer two ranges are
        refused because the carrier's mirror would pass the DDC halfbands.
    * - Setup timing at 76.8 MHz
-     - Not shown for the full design. ``make synth`` of the whole design has
-       not been run on this RTL, because synthesis of iw_fe alone takes more
-       than an hour on the build machine. Unit by unit at the slow corner
-       before placement (netlists of ``make synth-unit``, every register
-       path timed with OpenSTA), iw_chest has +0.27 ns,
-       iw_sync +0.81 ns and iw_ddc +0.54 ns on their internal paths with no
-       failing endpoint, iw_eq +1.37 ns and iw_csr +1.75 ns. iw_fft had
-       +1.25 ns before this landing and is unchanged. iw_fe misses by
-       3.08 ns over 478 of 7,901 endpoints (``make synth-unit SYN_UNIT=fe``,
-       was -11.68 ns over 4,437). Its planners and stage-2 sections meet
-       (+2.31 ns worst), and every failing endpoint is in stage 1, on the
-       feed-forward term of a look-ahead section, which takes the previous
-       section's output through its constant multiplies in one clock. This
-       is the first attempt at iw_fe's clock. The explicit carry-save form
-       of the section loops was built and left out, because it made the
-       look-ahead proofs time out.
+     - iw_fe misses by 1.252 ns over 128 of 9,138 endpoints
+       (``make synth-unit SYN_UNIT=fe``, slow corner before placement, was
+       -3.08 ns over 478). This is the second attempt at iw_fe's clock. Its
+       planners (+7.54 ns) and stage-2 sections (+3.48 ns) meet. Every
+       failing endpoint is in stage 1: the look-ahead loops (118 endpoints,
+       from base_q through one carry-save tree, a 50-bit add and the range
+       check back to base_q), one feed-forward sum (9) and one bandpass
+       loop (1). The same loop RTL mapped 0.7 ns worse in another run, and
+       the flow maps against the typical library while the check is at the
+       slow corner. The other units meet unit by unit: iw_chest +0.81 ns,
+       iw_sync +0.81 ns before this landing's detection changes, iw_ddc
+       +0.54 ns, iw_eq +1.37 ns, iw_csr +1.75 ns and iw_fft +1.25 ns
+       (``make synth-unit``). ``make synth`` of the full design was started
+       on the RTL at the start of this landing and had not finished when it
+       landed.
    * - Size
-     - About 1.1 million cells by unit figures: iw_fe 292,334 (down from
-       413,000, stage 1 146,632 and each stage 2 about 35,000), iw_ddc 210,487,
-       iw_sync 210,201, iw_chest 218,008 (down from 268,000), iw_fft
-       136,000, iw_eq 43,301 and iw_csr 11,917 (``make synth-unit``). In
-       iw_chest 113,738 of the cells are single buffers that the flow's
-       mapping script inserts.
+     - About 1.15 million cells by unit figures: iw_fe 290,328 (stage 1
+       145,071 and each stage 2 34,392 to 35,845), iw_chest 254,622 (up
+       from 218,008 for the twelve-tap frequency interpolation), iw_ddc
+       210,487, iw_sync 210,201, iw_fft 136,000, iw_eq 43,301 and iw_csr
+       11,917 (``make synth-unit``). The submodules of iw_ddc add up to
+       146,746 cells in ``make pnr-floorplan`` runs, against 210,487 for the
+       unit, which is not explained.
 
 Features not yet built or not yet run
 -------------------------------------
@@ -84,32 +84,40 @@ Features not yet built or not yet run
    * - Item
      - Reason
    * - ``make pnr`` for every unit
-     - Only iw_csr has been laid out, from the configuration and
-       constraints of the previous landing (minimum input delay 0.50 ns). It
-       routes every net with no DRC violation and no negative setup or hold
-       slack at either corner, but ``make pnr-report PNR_UNIT=csr`` fails
-       because the flow's own worst hold slack (+0.120 ns) disagrees with
-       the corner figures of the report (+0.333 ns fast, +0.390 ns slow),
-       and the difference has not been explained. No other unit has been
-       laid out.
+     - iw_csr is laid out (``make pnr-report PNR_UNIT=csr`` passes, from
+       the configuration of the previous landing with a minimum input delay
+       of 0.50 ns). Layouts of iw_eq and iw_fft were started in this landing
+       and had not finished when it landed. iw_fe, iw_ddc, iw_sync and
+       iw_chest are estimated at 8 to 35 hours each on the build machine
+       (syn/README.rst), and ``make pnr-floorplan`` with ``PNR_TOP`` checks
+       their submodules as reduced-size tops through synthesis and
+       floorplan only. The smallest top holding iw_chest_engine's logic has
+       140,299 cells.
    * - Gate-level one-carrier test of the full netlist
      - ``make gate-top-one-carrier`` exists but has not run. Measured on
        iw_eq and scaled to the full design, the Verilator build needs about
        36 GB and 12 hours and the Icarus run about 46 hours, beyond the
        build machine. The reset check from unknown state passes on the
-       iw_csr and iw_eq netlists (``make gate-x-csr``, ``make gate-x-eq``)
-       and exists for no other unit.
+       iw_csr, iw_eq and iw_fe netlists (``make gate-x-csr``,
+       ``make gate-x-eq``, ``make gate-x-fe``). ``make gate-x-top`` has not
+       run, because the full netlist of ``make synth`` did not exist in
+       time; it is estimated at 7.3 to 8.9 GB and 6 minutes. The tags on
+       tuser are checked only while tvalid is high, and no transfer happens
+       in the check, so they are not checked in practice.
    * - Reduced isolation proofs
      - The whole iw_ddc (BMC 40) and iw_chest_meas (BMC 24) are proved at
-       reduced size and to a bound only (``make formal``). The iw_chest_engine
-       proof (BMC 20) passed before the frequency interpolation moved into
-       iw_chest_fir, and on the current RTL its elaboration outlasts the
-       420 s limit, so ``make formal-chest-engine-v0`` and ``v1`` fail and
-       run outside the list; the engine's isolation is checked only by the
-       full-size miter in ``make test-formal-sva``. The measurement depth does not reach a
-       measurement from a pair of symbols or a noise update, and the engine
-       depth does not reach an RE, a reference sum or the end of a job. An
-       unbounded attempt on the measurement did not close in 1,800 s.
+       reduced size and to a bound only (``make formal``). The measurement
+       depth does not reach a measurement from a pair of symbols or a noise
+       update. An unbounded attempt on the measurement did not close in
+       1,800 s. The iw_chest_engine proof (BMC 20) passed before the
+       frequency interpolation moved into iw_chest_fir. On the current RTL
+       its elaboration outlasts the 420 s limit, so
+       ``make formal-chest-engine-v0`` and ``v1`` run outside the list and
+       fail, and the engine's isolation is checked only by the full-size
+       miter in ``make test-formal-sva``.
+   * - Unfold proof to depth 24
+     - ``make formal-fe-unfold-bmc`` (outside CI) takes 318 to 348 s alone
+       and exceeded its 420 s limit under load.
    * - Bounded proofs
      - The correlator (depth 22), the scheduler (32 at transform length 2
        and 28 at length 4), the chest write side (48), the shared halfband
@@ -123,6 +131,14 @@ Features not yet built or not yet run
        for longer than the formal time limit, so they run on their own.
        Both passed on the RTL before this landing's change of the chest
        frequency interpolation, and M11 was not run again after it.
+
+Weaknesses found and left
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
    * - Item
      - Reason
    * - First data symbol after a late detection
