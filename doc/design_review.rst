@@ -246,9 +246,9 @@ the last column says otherwise.
        overlapped the next symbol until R's correction (-21.96 dB on D0 after
        a re-acquisition).
      - high
-     - The centre is taken from the peak of |P|^2 smoothed by a first-order
-       filter of 1/64 over the run, less a lag of 72 samples, with a
-       peak-age bound of 727 samples. Reviewed again (J rows below).
+     - The centre is taken from the peak of the correlation power smoothed
+       by a first-order filter of 1/64 over the run, less a lag of 72
+       samples, with a peak-age bound of 727 samples. Reviewed again (J rows below).
      - ``make test-model-detect``, ``make test-top-reacquire`` and
        ``make test-sync-detect``
    * - DR20
@@ -633,8 +633,8 @@ specification, the model and the RTL.
    * - J3
      - The width of Q and its rounding were not stated.
      - low
-     - The synchronizer chapter states them. |P| is at most E/2, so the
-       power stays below 2^31.
+     - The synchronizer chapter states them. The magnitude of P is at most
+       E/2, so the power stays below 2^31.
      - assertion power_bound_a in every sync and top-level simulation
    * - J4
      - A late echo as strong as the first path or stronger pulls the
