@@ -9,7 +9,8 @@ FORMAL_SVA_SRC := $(IW_ROOT)/rtl/iw_pkg.sv $(IW_ROOT)/rtl/iw_ram_1p.sv $(IW_ROOT
   $(IW_ROOT)/rtl/ddc/iw_ddc.sv $(IW_ROOT)/rtl/sync/iw_sync_pkg.sv $(IW_ROOT)/rtl/sync/iw_sync_corr.sv \
   $(IW_ROOT)/rtl/chest/iw_chest_tables_pkg.sv $(IW_ROOT)/rtl/chest/iw_chest_pkg.sv \
   $(IW_ROOT)/rtl/chest/iw_chest_cordic_iter.sv $(IW_ROOT)/rtl/chest/iw_chest_cordic_pipe.sv \
-  $(IW_ROOT)/rtl/chest/iw_chest_write.sv $(IW_ROOT)/rtl/chest/iw_chest_engine.sv \
+  $(IW_ROOT)/rtl/chest/iw_chest_write.sv $(IW_ROOT)/rtl/chest/iw_chest_fir.sv \
+  $(IW_ROOT)/rtl/chest/iw_chest_engine.sv \
   $(IW_ROOT)/rtl/chest/iw_chest_meas.sv $(IW_ROOT)/rtl/chest/iw_chest_jobs.sv \
   $(IW_ROOT)/rtl/csr/iw_csr_counter.sv $(IW_ROOT)/rtl/csr/iw_csr_carrier.sv \
   $(IW_ROOT)/rtl/eq/iw_eq_pilot.sv $(IW_ROOT)/rtl/eq/iw_eq_buffer.sv \
