@@ -16,14 +16,16 @@ Failing tests
    * - Test
      - Reason
    * - ``make test-top-random`` fails
-     - Seed 186, carrier 1 (two-ray channel, noiseless, set 1, three
-       carriers with aligned starts) reaches -35.21 dB against -38 dB. D0 of
-       the first frame, and D1 when R's measurement arrives after D1's
-       period has started, are windowed before R's correction, about 7
-       samples early on this channel, so the echo lies outside set 1's range
-       and these symbols weigh heavily in an average over N_D = 4. The
-       double-precision receiver misses too (-34.30 dB). Tags, order, lost
-       symbols and counters pass for every seed.
+     - Two of the five seeds miss on one carrier each, both on the two-ray
+       channel without noise. Seed 186, carrier 1 (set 1, three carriers
+       with aligned starts) reaches -35.79 dB against -38 dB: D0 of the
+       first frame, and D1 when R's measurement arrives after D1's period
+       has started, are windowed before R's correction, about 7 samples
+       early on this channel, so the echo lies outside set 1's range and
+       these symbols weigh heavily in an average over N_D = 4. Seed 6,
+       carrier 2 (5.4 ppm) reaches -36.28 dB against the double-precision
+       receiver's -38.39 dB and its 0.3 dB margin; its cause has not been
+       traced. Tags, order, lost symbols and counters pass for every seed.
    * - ``make test-top-random-reduced`` fails
      - Outside CI. The cut-down cases seed186_three (carrier 1, -35.21 dB)
        and seed59_restart (carrier 0, -35.24 dB) miss -38 dB for the reason
