@@ -26,6 +26,13 @@ Failing tests
        carrier 2 (5.4 ppm) reaches -36.28 dB against the double-precision
        receiver's -38.39 dB and its 0.3 dB margin; its cause has not been
        traced. Tags, order, lost symbols and counters pass for every seed.
+   * - ``make synth`` fails
+     - Outside CI. On the RTL at the start of this landing, synthesis of the
+       full design finished, but its memory check stops the target:
+       iw_ddc_hb2's delay lines (128 x 40 bits, read at many taps in every
+       clock) are left in flops above the 4,096-bit rule. iw_ddc did not
+       change in this landing. The timing step was then run by hand on the
+       same netlist (figures below, where it finished).
    * - ``make test-top-random-reduced`` fails
      - Outside CI. The cut-down cases seed186_three (carrier 1, -35.21 dB)
        and seed59_restart (carrier 0, -35.24 dB) miss -38 dB for the reason
