@@ -18,19 +18,22 @@ CHEST_QUEUE_PKG := $(IW_ROOT)/build/formal/small_chest/iw_chest_pkg.sv
 .PHONY: $(CHEST_FORMAL_JOBS) $(CHEST_JOBS_JOBS) $(CHEST_MEAS_JOBS) $(CHEST_ENGINE_JOBS) \
   $(CHEST_FORMAL_EXTRA)
 
+# Jobs that run side by side build the same reduced packages, so each is written under a
+# temporary name and renamed, and no job reads a half-written file.
 # the queue proof reads 2-bit frames and epochs, 4-bit offsets and phases and 3-bit bin shifts
 $(CHEST_FORMAL_PKG): $(IW_ROOT)/rtl/iw_pkg.sv
 	mkdir -p $(dir $@)
 	sed -e 's/FrameW = 8;/FrameW = 2;/' -e 's/WinOffW = 16;/WinOffW = 4;/' \
 	  -e 's/PhaseW = 16;/PhaseW = 4;/' -e 's/EpochW = 4;/EpochW = 2;/' \
-	  -e 's/BinShiftW = 5;/BinShiftW = 3;/' $< > $@
+	  -e 's/BinShiftW = 5;/BinShiftW = 3;/' $< > $@.$$$$ && mv $@.$$$$ $@
 	grep -q 'FrameW = 2;' $@ && grep -q 'WinOffW = 4;' $@ && grep -q 'PhaseW = 4;' $@ \
 	  && grep -q 'EpochW = 2;' $@ && grep -q 'BinShiftW = 3;' $@
 
 # and a job queue of four entries instead of eight
 $(CHEST_QUEUE_PKG): $(IW_ROOT)/rtl/chest/iw_chest_pkg.sv
 	mkdir -p $(dir $@)
-	sed -e 's/QueueDepth = 8;/QueueDepth = 4;/' -e 's/QueuePtrW = 3;/QueuePtrW = 2;/' $< > $@
+	sed -e 's/QueueDepth = 8;/QueueDepth = 4;/' -e 's/QueuePtrW = 3;/QueuePtrW = 2;/' \
+	  $< > $@.$$$$ && mv $@.$$$$ $@
 	grep -q 'QueueDepth = 4;' $@ && grep -q 'QueuePtrW = 2;' $@
 
 # write side, two copies differing in the bins of carrier v<n>, bmc depth 48
@@ -60,19 +63,19 @@ $(CHEST_MEAS_SMALL)/iw_pkg.sv: $(IW_ROOT)/rtl/iw_pkg.sv
 	sed -e 's/NumCarriers = 4;/NumCarriers = 2;/' -e 's/CarrierW = 2;/CarrierW = 1;/' \
 	  -e 's/FrameW = 8;/FrameW = 2;/' -e 's/WinOffW = 16;/WinOffW = 4;/' -e 's/PhaseW = 16;/PhaseW = 4;/' \
 	  -e 's/EpochW = 4;/EpochW = 2;/' -e 's/BinShiftW = 5;/BinShiftW = 3;/' \
-	  -e 's/SampleW = 16;/SampleW = 4;/' -e 's/NoiseW = 32;/NoiseW = 12;/' $< > $@
+	  -e 's/SampleW = 16;/SampleW = 4;/' -e 's/NoiseW = 32;/NoiseW = 12;/' $< > $@.$$$$ && mv $@.$$$$ $@
 	for rule in 'NumCarriers = 2;' 'CarrierW = 1;' 'FrameW = 2;' 'WinOffW = 4;' 'PhaseW = 4;' \
 	  'EpochW = 2;' 'BinShiftW = 3;' 'SampleW = 4;' 'NoiseW = 12;'; do grep -q "$$rule" $@ || exit 1; done
 
 $(CHEST_MEAS_SMALL)/iw_chest_pkg.sv: $(IW_ROOT)/rtl/chest/iw_chest_pkg.sv
 	mkdir -p $(dir $@)
 	sed -e 's/CordicW = 34;/CordicW = 12;/' -e 's/EnergyW = 38;/EnergyW = 14;/' \
-	  -e 's/StoreAddrW = 9;/StoreAddrW = 8;/' $< > $@
+	  -e 's/StoreAddrW = 9;/StoreAddrW = 8;/' $< > $@.$$$$ && mv $@.$$$$ $@
 	grep -q 'CordicW = 12;' $@ && grep -q 'EnergyW = 14;' $@ && grep -q 'StoreAddrW = 8;' $@
 
 $(CHEST_MEAS_SMALL)/iw_chest_tables_pkg.sv: $(IW_ROOT)/rtl/chest/iw_chest_tables_pkg.sv
 	mkdir -p $(dir $@)
-	sed -e 's/CordicIter = 16;/CordicIter = 1;/' $< > $@
+	sed -e 's/CordicIter = 16;/CordicIter = 1;/' $< > $@.$$$$ && mv $@.$$$$ $@
 	grep -q 'CordicIter = 1;' $@
 
 # measurement, copies differing in the pilot values, window offsets and reference sums of
@@ -96,19 +99,20 @@ $(CHEST_ENGINE_SMALL)/iw_pkg.sv: $(IW_ROOT)/rtl/iw_pkg.sv
 	  -e 's/FrameW = 8;/FrameW = 2;/' -e 's/WinOffW = 16;/WinOffW = 4;/' -e 's/PhaseW = 16;/PhaseW = 4;/' \
 	  -e 's/EpochW = 4;/EpochW = 2;/' -e 's/BinShiftW = 5;/BinShiftW = 3;/' \
 	  -e 's/SampleW = 16;/SampleW = 4;/' -e 's/NoiseW = 32;/NoiseW = 12;/' \
-	  -e 's/NumActive = 768;/NumActive = 12;/' -e 's/DcIndex = 384;/DcIndex = 6;/' $< > $@
+	  -e 's/NumActive = 768;/NumActive = 12;/' -e 's/DcIndex = 384;/DcIndex = 6;/' $< > $@.$$$$ && mv $@.$$$$ $@
 	for rule in 'NumCarriers = 2;' 'CarrierW = 1;' 'FrameW = 2;' 'WinOffW = 4;' 'PhaseW = 4;' \
 	  'EpochW = 2;' 'BinShiftW = 3;' 'SampleW = 4;' 'NoiseW = 12;' 'NumActive = 12;' 'DcIndex = 6;'; do \
 	  grep -q "$$rule" $@ || exit 1; done
 
 $(CHEST_ENGINE_SMALL)/iw_chest_pkg.sv: $(IW_ROOT)/rtl/chest/iw_chest_pkg.sv
 	mkdir -p $(dir $@)
-	sed -e 's/CordicW = 34;/CordicW = 12;/' -e 's/RefSumW = 42;/RefSumW = 16;/' $< > $@
+	sed -e 's/CordicW = 34;/CordicW = 12;/' -e 's/RefSumW = 42;/RefSumW = 16;/' \
+	  $< > $@.$$$$ && mv $@.$$$$ $@
 	grep -q 'CordicW = 12;' $@ && grep -q 'RefSumW = 16;' $@
 
 $(CHEST_ENGINE_SMALL)/iw_chest_tables_pkg.sv: $(IW_ROOT)/rtl/chest/iw_chest_tables_pkg.sv
 	mkdir -p $(dir $@)
-	sed -e 's/CordicIter = 16;/CordicIter = 1;/' $< > $@
+	sed -e 's/CordicIter = 16;/CordicIter = 1;/' $< > $@.$$$$ && mv $@.$$$$ $@
 	grep -q 'CordicIter = 1;' $@
 
 # engine, copies differing in the data of carrier v<n>, bmc depth 20 from free data registers

@@ -25,9 +25,11 @@ DDC_SMALL_PKGS := $(DDC_SMALL)/iw_pkg.sv $(DDC_SMALL)/iw_ddc_coef_pkg.sv $(DDC_S
 
 .PHONY: $(DDC_WHOLE_JOBS) $(DDC_WHOLE_EXTRA)
 
+# Jobs that run side by side build the same reduced packages, so each is written under a
+# temporary name and renamed, and no job reads a half-written file.
 $(DDC_SMALL)/iw_pkg.sv: $(IW_ROOT)/rtl/iw_pkg.sv
 	mkdir -p $(dir $@)
-	sed -e 's/FeW = 16;/FeW = 4;/' -e 's/SampleW = 16;/SampleW = 8;/' $< > $@
+	sed -e 's/FeW = 16;/FeW = 4;/' -e 's/SampleW = 16;/SampleW = 8;/' $< > $@.$$$$ && mv $@.$$$$ $@
 	grep -q 'FeW = 4;' $@ && grep -q 'SampleW = 8;' $@
 
 # the first four rotation angles of the table are kept
@@ -36,14 +38,14 @@ $(DDC_SMALL)/iw_ddc_coef_pkg.sv: $(IW_ROOT)/rtl/ddc/iw_ddc_coef_pkg.sv
 	awk '/CordicStages = 18;/ { sub(/18/, "4") } \
 	  /Atan\[CordicStages\] =/ { inside = 1; count = 0; print; next } \
 	  inside && /};/ { inside = 0 } \
-	  inside { count++; if (count > 4) next; if (count == 4) sub(/,$$/, "") } { print }' $< > $@
+	  inside { count++; if (count > 4) next; if (count == 4) sub(/,$$/, "") } { print }' $< > $@.$$$$ && mv $@.$$$$ $@
 	grep -q 'CordicStages = 4;' $@ && test $$(awk '/Atan\[CordicStages\] =/ { inside = 1; next } \
 	  inside && /};/ { inside = 0 } inside { count++ } END { print count }' $@) -eq 4
 
 $(DDC_SMALL)/iw_ddc_pkg.sv: $(IW_ROOT)/rtl/ddc/iw_ddc_pkg.sv
 	mkdir -p $(dir $@)
 	sed -e 's/SettleClocks = Latency + 2 \* (Hb2Taps - 1) + Hb1Taps - 1;/SettleClocks = Latency + 2;/' \
-	  -e 's/Hb1W = 20;/Hb1W = 8;/' $< > $@
+	  -e 's/Hb1W = 20;/Hb1W = 8;/' $< > $@.$$$$ && mv $@.$$$$ $@
 	grep -q 'SettleClocks = Latency + 2;' $@ && grep -q 'Hb1W = 8;' $@
 
 $(DDC_WHOLE_JOBS) $(DDC_WHOLE_EXTRA): formal-ddc-whole-%: $(DDC_SMALL_PKGS)

@@ -7,10 +7,12 @@ EQ_FORMAL_PKG := $(IW_ROOT)/build/formal/small_eq/iw_pkg.sv
 
 .PHONY: $(EQ_FORMAL_JOBS)
 
+# Jobs that run side by side build the same reduced packages, so each is written under a
+# temporary name and renamed, and no job reads a half-written file.
 # six-re symbols in a 16-entry buffer keep the full size's ratio of 2,048 to 768
 $(EQ_FORMAL_PKG): $(IW_ROOT)/rtl/iw_pkg.sv
 	mkdir -p $(dir $@)
-	sed -e 's/NumActive = 768;/NumActive = 6;/' -e 's/DcIndex = 384;/DcIndex = 2;/' $< > $@
+	sed -e 's/NumActive = 768;/NumActive = 6;/' -e 's/DcIndex = 384;/DcIndex = 2;/' $< > $@.$$$$ && mv $@.$$$$ $@
 	grep -q 'NumActive = 6;' $@ && grep -q 'DcIndex = 2;' $@
 
 # prove: accounting at the small size, prove_full: the same at 2,048 and 768, both by

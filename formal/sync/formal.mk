@@ -6,10 +6,12 @@ SYNC_FORMAL_PKG := $(IW_ROOT)/build/formal/small_sync/iw_pkg.sv
 
 .PHONY: $(SYNC_FORMAL_JOBS)
 
+# Jobs that run side by side build the same reduced packages, so each is written under a
+# temporary name and renamed, and no job reads a half-written file.
 # the proof reads a package with 4-point symbols, so the window sums fill within the depth
 $(SYNC_FORMAL_PKG): $(IW_ROOT)/rtl/iw_pkg.sv
 	mkdir -p $(dir $@)
-	sed -e 's/FftN = 1024;/FftN = 4;/' -e 's/FftLog2 = 10;/FftLog2 = 2;/' $< > $@
+	sed -e 's/FftN = 1024;/FftN = 4;/' -e 's/FftLog2 = 10;/FftLog2 = 2;/' $< > $@.$$$$ && mv $@.$$$$ $@
 	grep -q 'FftN = 4;' $@ && grep -q 'FftLog2 = 2;' $@
 
 # correlator, two copies differing in carrier v<n>, bmc depth 22
