@@ -20,6 +20,7 @@ CHEST_QUEUE_PKG := $(IW_ROOT)/build/formal/small_chest/iw_chest_pkg.sv
 
 # Jobs that run side by side build the same reduced packages, so each is written under a
 # temporary name and renamed, and no job reads a half-written file.
+
 # the queue proof reads 2-bit frames and epochs, 4-bit offsets and phases and 3-bit bin shifts
 $(CHEST_FORMAL_PKG): $(IW_ROOT)/rtl/iw_pkg.sv
 	mkdir -p $(dir $@)

@@ -9,6 +9,7 @@ EQ_FORMAL_PKG := $(IW_ROOT)/build/formal/small_eq/iw_pkg.sv
 
 # Jobs that run side by side build the same reduced packages, so each is written under a
 # temporary name and renamed, and no job reads a half-written file.
+
 # six-re symbols in a 16-entry buffer keep the full size's ratio of 2,048 to 768
 $(EQ_FORMAL_PKG): $(IW_ROOT)/rtl/iw_pkg.sv
 	mkdir -p $(dir $@)

@@ -8,6 +8,7 @@ SYNC_FORMAL_PKG := $(IW_ROOT)/build/formal/small_sync/iw_pkg.sv
 
 # Jobs that run side by side build the same reduced packages, so each is written under a
 # temporary name and renamed, and no job reads a half-written file.
+
 # the proof reads a package with 4-point symbols, so the window sums fill within the depth
 $(SYNC_FORMAL_PKG): $(IW_ROOT)/rtl/iw_pkg.sv
 	mkdir -p $(dir $@)
