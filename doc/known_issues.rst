@@ -31,8 +31,8 @@ Failing tests
        full design finished, but its memory check stops the target:
        iw_ddc_hb2's delay lines (128 x 40 bits, read at many taps in every
        clock) are left in flops above the 4,096-bit rule. iw_ddc did not
-       change in this landing. The timing step was then run by hand on the
-       same netlist (figures below, where it finished).
+       change in this landing. The timing step, started by hand on the same
+       netlist, had not finished when this landed.
    * - ``make test-top-random-reduced`` fails
      - Outside CI. The cut-down cases seed186_three (carrier 1, -35.21 dB)
        and seed59_restart (carrier 0, -35.24 dB) miss -38 dB for the reason
