@@ -555,10 +555,12 @@ inside the units, have no separate simulation form.
 Results
 -------
 
-One run of ``make formal`` with eight jobs at once passed all 38 jobs in
-386 s of wall time. The host was shared with other builds at a load average
-of about 19 to 30 on its eight cores, so every job had a fraction of a core
-and the wall times below are pessimistic. The processor time is that of the
+One run of ``make formal`` with eight jobs at once passed all 38 jobs of the
+list at that time in 386 s of wall time. The host was shared with other
+builds at a load average of about 19 to 30 on its eight cores, so every job
+had a fraction of a core and the wall times below are pessimistic. After the
+frequency interpolation moved into iw_chest_fir, the two engine jobs left
+the list, and the remaining 36 passed in 243 s on a clean clone. The processor time is that of the
 job's tools, which is close to the wall time of the job on an idle core.
 
 .. list-table::
