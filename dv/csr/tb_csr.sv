@@ -215,6 +215,16 @@ module tb_csr;
     repeat (n) @(posedge clk);
   endtask
 
+  // the plan after a restart as the front-end chapter states it: zero for three clocks, then an
+  // error
+  task automatic plan_error_after_restart(int c);
+    @(negedge clk);
+    plan[c] = '0;
+    wait_clocks(3);
+    @(negedge clk);
+    plan[c].error = 1'b1;
+  endtask
+
   task automatic reset_block();
     @(negedge clk);
     ext_rst_n = 1'b0;
@@ -440,18 +450,13 @@ module tb_csr;
     write_reg(AddrIrqStatus, 32'hffff_ffff);
 
     // every restart of an enabled carrier whose new plan has an error raises cfg_err, a repeated
-    // apply too; the plan is driven as the front-end chapter states it, zero for three clocks after
-    // the restart
+    // apply too
     write_reg(caddr(3, OffCtrl), 32'h1);
     wait_clocks(Holdoff);
     for (int k = 0; k < 2; k++) begin
       write_reg(caddr(3, OffApply), 32'h1);
       wait (restart[3]);
-      @(negedge clk);
-      plan[3] = '0;
-      wait_clocks(3);
-      @(negedge clk);
-      plan[3].error = 1'b1;
+      plan_error_after_restart(3);
       wait_clocks(2);
       read_reg(AddrIrqStatus, data);
       check(data[IrqCauseStride*3+IrqCfgErr], $sformatf(
@@ -483,11 +488,7 @@ module tb_csr;
     wait (restart[3]);
     #1;
     check(!cfg[3].enable, "apply did not disable the carrier");
-    @(negedge clk);
-    plan[3] = '0;
-    wait_clocks(3);
-    @(negedge clk);
-    plan[3].error = 1'b1;
+    plan_error_after_restart(3);
     wait_clocks(2);
     read_reg(AddrIrqStatus, data);
     check(data == 0, $sformatf("apply that disables the carrier raised IRQ_STATUS %08h", data));
