@@ -40,7 +40,11 @@ export ADDITIONAL_GDS = $(foreach cell,$(IW_SRAM_CELLS),$(IW_SRAM_DIR)/gds/$(cel
 export ADDITIONAL_SLOW_LIBS = $(foreach cell,$(IW_SRAM_CELLS),$(IW_SRAM_DIR)/lib/$(cell)_slow_1p08V_125C.lib)
 export ADDITIONAL_FAST_LIBS = $(foreach cell,$(IW_SRAM_CELLS),$(IW_SRAM_DIR)/lib/$(cell)_fast_1p32V_m55C.lib)
 export ADDITIONAL_TYP_LIBS = $(foreach cell,$(IW_SRAM_CELLS),$(IW_SRAM_DIR)/lib/$(cell)_typ_1p20V_25C.lib)
-export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
+export ADDITIONAL_LIBS = $(ADDITIONAL_SLOW_LIBS)
+
+# synthesis maps against the slow corner, the one that setup is checked at; the platform's
+# default is the typical library, which left paths several nanoseconds short at slow
+export LIB_FILES = $(SLOW_LIB_FILES)
 export CORNERS = slow fast
 
 # layout; the power ring needs 20 um between core and die

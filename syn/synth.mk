@@ -106,17 +106,21 @@ sram-check: $(SRAM_CHECK_SIM)
 	$(SRAM_CHECK_SIM) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # one unit through synthesis and timing at the slow corner, SYN_UNIT=fe|ddc|sync|fft|chest|eq|csr,
-# from a fresh snapshot of rtl/ each time
+# from a fresh snapshot of rtl/ each time; SYN_TOP and SYN_PARAMS take a module below the unit as
+# the top, as PNR_TOP and PNR_PARAMS do for a layout, and the results are named after it
 SYN_UNIT ?= sync
-SYN_UNIT_SRC = $(SYN_BUILD)/unit_$(SYN_UNIT)/src
+SYN_TOP ?= iw_$(SYN_UNIT)
+SYN_PARAMS ?=
+SYN_NAME ?= $(patsubst iw_%,%,$(SYN_TOP))
+SYN_UNIT_SRC = $(SYN_BUILD)/unit_$(SYN_NAME)/src
 SYN_UNIT_ORFS = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
-  DESIGN_CONFIG=$(IW_ROOT)/syn/config.mk WORK_HOME=$(SYN_BUILD)/unit_$(SYN_UNIT)/orfs \
-  FLOW_VARIANT=$(SYN_UNIT) IW_TOP=iw_$(SYN_UNIT) IW_SRC=$(SYN_UNIT_SRC)
+  DESIGN_CONFIG=$(IW_ROOT)/syn/config.mk WORK_HOME=$(SYN_BUILD)/unit_$(SYN_NAME)/orfs \
+  FLOW_VARIANT=$(SYN_NAME) IW_TOP=$(SYN_TOP) IW_SRC=$(SYN_UNIT_SRC) VERILOG_TOP_PARAMS='$(SYN_PARAMS)'
 
 .PHONY: synth-unit
 synth-unit: flow-home
-	rm -rf $(SYN_BUILD)/unit_$(SYN_UNIT)
+	rm -rf $(SYN_BUILD)/unit_$(SYN_NAME)
 	mkdir -p $(SYN_UNIT_SRC) && cp -r $(IW_ROOT)/rtl $(SYN_UNIT_SRC)/
-	$(SYN_UNIT_ORFS) synth > $(SYN_BUILD)/unit_$(SYN_UNIT).log 2>&1 || \
-	  (tail -40 $(SYN_BUILD)/unit_$(SYN_UNIT).log; echo "RESULT synth-$(SYN_UNIT) FAIL yosys"; exit 1)
-	@$(call iw_timing,$(SYN_UNIT_ORFS),synth,$(SYN_BUILD)/unit_$(SYN_UNIT)_report.txt,$(SYN_BUILD)/unit_$(SYN_UNIT)_timing.log,synth-$(SYN_UNIT))
+	$(SYN_UNIT_ORFS) synth > $(SYN_BUILD)/unit_$(SYN_NAME).log 2>&1 || \
+	  (tail -40 $(SYN_BUILD)/unit_$(SYN_NAME).log; echo "RESULT synth-$(SYN_NAME) FAIL yosys"; exit 1)
+	@$(call iw_timing,$(SYN_UNIT_ORFS),synth,$(SYN_BUILD)/unit_$(SYN_NAME)_report.txt,$(SYN_BUILD)/unit_$(SYN_NAME)_timing.log,synth-$(SYN_NAME))
