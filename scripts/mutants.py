@@ -42,11 +42,13 @@ CONTROL = re.compile(r"\b(if|case|valid|ready|state|first|last|enable|restart|ep
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|localparam|parameter|input|output|typedef|logic|end|begin|\)|\()")
 
 
-def candidates(unit, kind):
+def candidates(unit, kind, only=None):
     rows = []
     folder = os.path.join("rtl", unit)
     for name in sorted(os.listdir(folder)):
         if not name.endswith(".sv") or name.endswith("_pkg.sv"):
+            continue
+        if only and name not in only:
             continue
         path = os.path.join(folder, name)
         with open(path, encoding="utf-8") as handle:
@@ -95,7 +97,8 @@ def draw(args):
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = max([int(row["id"][1:]) for row in rows] or [0]) + 1
     for kind, count in (("control", args.control), ("data", args.count - args.control)):
-        pool = [c for c in candidates(args.unit, kind) if tuple(c.split(":")) not in taken]
+        pool = [c for c in candidates(args.unit, kind, args.file)
+                if tuple(c.split(":")) not in taken]
         shuffled = subprocess.run(["shuf"], input="\n".join(pool), capture_output=True,
                                   text=True, check=True).stdout.split()
         picked = 0
@@ -190,6 +193,8 @@ def main():
     one.add_argument("--count", type=int, required=True)
     one.add_argument("--control", type=int, required=True)
     one.add_argument("--test", required=True)
+    # draws on logic that changed since the table was written name its files
+    one.add_argument("--file", action="append", help="draw only from this file of the unit")
     two = sub.add_parser("run")
     two.add_argument("--timeout", type=int, default=900)
     two.add_argument("--jobs", type=int, default=4)
