@@ -117,6 +117,7 @@ def load_segments(expected, cid):
                 "clock_from": int(expected[p + "clock_from"]),
                 "clock_to": int(expected[p + "clock_to"]),
                 "same_signal": bool(int(expected.get(p + "same_signal", 0))),
+                "first_frame": int(expected[p + "first_frame"]) if p + "first_frame" in expected else None,
             })
         s += 1
     return segs
@@ -231,6 +232,9 @@ def check_carrier(cid, symbols, segs, sco_ppm, clocks):
 
         if pos is None:
             frame, err = best_frame(sym, seg)
+            # a case that fixes the first detected frame keeps a ruined symbol from misaligning the rest
+            if frame is not None and seg_index == 0 and seg.get("first_frame") is not None:
+                frame = seg["first_frame"] + sym.frame
             if frame is None:
                 res.failures.append(f"cannot align symbol at cycle {sym.cycle}")
                 continue
@@ -366,6 +370,18 @@ def check_snapshot(cid, snap, expected, carrier, targets):
     return failures
 
 
+def every_symbol_failures(cid, symbol_evm, limit):
+    """Data symbols above a per-symbol limit that holds on any channel, the worst first."""
+    above = sorted((e for e in symbol_evm if e[0] > limit), reverse=True)
+    print(f"MEASURED symbols_above_limit carrier {cid} {len(above)} of {len(symbol_evm)} "
+          f"(limit {limit} dB)" + "".join(f", frame {f} D{m} {evm:.2f}" for evm, f, m, _ in above[:8]))
+    if not above:
+        return []
+    evm, frame, index, _ = above[0]
+    return [f"{len(above)} data symbols above {limit} dB on any channel, worst {evm:.2f} dB at "
+            f"frame {frame} data index {index}"]
+
+
 def count_between(a, b, n_data):
     return (b[0] * n_data + b[1]) - (a[0] * n_data + a[1])
 
@@ -446,6 +462,9 @@ def main(argv=None):
                 failed = [e for e in res.symbol_evm if e[0] > targets["evm_db_max"]]
                 failures.append(f"{len(failed)} data symbols above {targets['evm_db_max']} dB, "
                                 f"worst {sym_evm:.2f} dB at frame {frame} data index {index}")
+
+        if "every_symbol_evm_db_max" in targets and res.symbol_evm:
+            failures += every_symbol_failures(cid, res.symbol_evm, targets["every_symbol_evm_db_max"])
 
         if cid in snapshots:
             failures += check_snapshot(cid, snapshots[cid], expected, carrier, targets)

@@ -69,6 +69,8 @@ def build(case):
             expected[prefix + "n_data"] = np.int64(seg["n_data"])
             expected[prefix + "enable"] = np.int64(seg["enable"])
             expected[prefix + "same_signal"] = np.int64(bool(seg.get("same_signal")))
+            if "first_frame" in seg:
+                expected[prefix + "first_frame"] = np.int64(seg["first_frame"])
             if not seg["enable"]:
                 continue
             if seg.get("same_signal"):
