@@ -27,7 +27,8 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-64-frames test-top-random test-top-restart-clock test-top-cfg-err \
   test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat \
   test-top-window-step test-top-late-detection test-top-reacquire test-top-cfg-err-disable \
-  test-model-detect test-top-interp-sets
+  test-model-detect test-top-interp-sets test-top-first-symbols test-top-sco-sets \
+  test-top-echo-ends test-top-spacing
 
 .PHONY: top-sim test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-64-frames \
   test-top-random-stall \
@@ -37,7 +38,8 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-random test-top-random-more test-top-random-reduced test-top-restart-clock \
   test-top-cfg-err test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat \
   test-top-window-step test-top-late-detection test-top-reacquire test-top-cfg-err-disable \
-  test-model-detect test-top-interp-sets
+  test-model-detect test-top-interp-sets test-top-first-symbols test-top-sco-sets \
+  test-top-echo-ends test-top-spacing
 
 top-sim: $(TOP_SIM)
 
@@ -169,3 +171,21 @@ test-top-fe-corners: $(TOP_SIM) pyenv
 
 test-top-residual: $(TOP_SIM) pyenv
 	$(TOP_GROUP) residual corners residual
+
+# two-ray carriers whose first S is sent late or early, every data symbol from D0 on held to the
+# noiseless target
+test-top-first-symbols: $(TOP_SIM) pyenv
+	$(TOP_RUN) first-symbols top_first_symbols stream yes
+
+# interpolation sets 0, 2 and 3 at +50 and -50 ppm against the receiver with exact timing
+test-top-sco-sets: $(TOP_SIM) pyenv
+	rc=0; for set in 0 2 3; do \
+	  $(TOP_RUN) sco-set$$set top_sco_set$$set stream yes || rc=1; done; exit $$rc
+
+# one echo at the end of each interpolation set's delay range, noiseless
+test-top-echo-ends: $(TOP_SIM) pyenv
+	$(TOP_RUN) echo-ends top_echo_ends stream yes
+
+# two noiseless carriers at the least centre spacing of the DDC chapter
+test-top-spacing: $(TOP_SIM) pyenv
+	$(TOP_RUN) spacing top_spacing stream yes
