@@ -43,6 +43,26 @@ Failing tests
        of seed 144 reaches -36.00 dB with no reference. The seeds were last
        run before the first R correction was stepped whole and before the
        smoothed-peak detection.
+   * - ``make test-top-first-symbols`` fails
+     - D0 of frame 0 misses -38 dB on the two carriers whose first S is
+       sent early, at -4.55 dB for 30 samples (carrier 2) and +15.65 dB for
+       60 samples (carrier 3). These windows are placed from the detection
+       alone, 52 and 82 samples before the useful part in the
+       double-precision receiver, so the two-ray channel lies outside set
+       1's range until R's measurement moves the window. The
+       double-precision receiver reaches -4.5 and +23.5 dB on the same
+       symbols. Every later symbol of both carriers meets -38 dB, and so
+       does every symbol of the two carriers whose S is sent 72 and 48
+       samples late (worst -45.84 and -43.17 dB).
+   * - ``make test-top-sco-sets`` fails
+     - At ±50 ppm interpolation sets 0, 2 and 3 miss the 1 dB margin over
+       the receiver with exact timing (synchronization chapter, Sampling
+       clock offset). Set 0 is 1.61 and 1.71 dB above it, set 2 1.19 and
+       1.07 dB and set 3 1.61 and 1.50 dB (+50 and -50 ppm). The
+       double-precision receiver is within 0.02 dB of the design in every
+       case, so the loss comes from the rows and not from their
+       implementation. It follows the noise gains of the sets, because the
+       intercarrier interference on the pilots passes the rows like noise.
    * - Target
      - Best figure and reason
    * - Any carrier under 10 % of a stage's input rate fits one front-end
@@ -214,17 +234,25 @@ Weaknesses found and left
    * - Margin at ±50 ppm
      - Set 1 is 0.79 to 0.85 dB above the receiver with exact timing
        (``make test-top-sco-floor``), 0.15 dB inside the 1 dB margin. The
-       other sets are not measured at ±50 ppm. Their noise gains predict
-       about 1 dB for set 2, 1.5 dB for set 3 and 2 dB for set 0.
+       other sets miss it, as listed under failing tests.
    * - Echoes at the end of a set's range
-     - The twelve-tap rows fall off sharply outside their range (set 1 with
-       an echo at 64 samples gives -13 dB, the old four-tap rows -25 dB),
-       and no case puts an echo near the end of a set's range, where the
-       Wiener bias rises.
+     - With a -6 dB echo at the end of each set's range the noiseless
+       average is -39.39 dB for set 1 (24 samples), -40.35 dB for set 2
+       (48) and -39.11 dB for set 3 (112), against the double-precision
+       receiver's -39.32, -40.90 and -39.28 dB (``make test-top-echo-ends``).
+       The specification gives no range for set 0, so its case uses set 1's
+       24 samples and reaches -39.98 dB. D0 of frame 0, windowed before R's
+       measurement, reaches only -27.77 to -33.79 dB on these channels, and
+       a channel with an echo has no per-symbol target. The rows fall off
+       sharply outside their range (set 1 with an echo at 64 samples gives
+       -13 dB).
    * - Carrier spacing
-     - The specification states no minimum spacing. Two noiseless carriers
-       16 MHz apart reach -36.65 dB, and 27 MHz apart -40.57 dB or better.
-       The random cases keep carriers 20 MHz apart.
+     - The DDC chapter (Carrier spacing) gives 19.2 MHz as the least centre
+       spacing. Two noiseless carriers at 19.2 MHz reach -45.71 and
+       -46.20 dB, and a second pair at 19.2 MHz with offsets of four
+       spacings toward each other -45.69 and -46.09 dB
+       (``make test-top-spacing``). Two noiseless carriers 16 MHz apart
+       reach -36.65 dB. The random cases keep carriers 20 MHz apart.
    * - Retuned carriers
      - A retuned segment with noise or a clock offset has no EVM target,
        because the double-precision receiver gives no reference for it.

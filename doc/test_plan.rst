@@ -102,10 +102,27 @@ Features and tests
        whole symbols, counters
    * - Sampling clock offset
      - ``make test-top-sco``, ``make test-top-slip-on-r``,
-       ``make test-top-sco-floor``, ``make test-top-sco-100``,
-       ``make test-top-sco-long`` (outside CI)
-     - EVM against the receiver with exact timing, 100 and 1,000 frames at
-       ±50 ppm without a lost symbol or loss of lock
+       ``make test-top-sco-floor``, ``make test-top-sco-sets``,
+       ``make test-top-sco-100``, ``make test-top-sco-long`` (outside CI)
+     - EVM against the receiver with exact timing for every interpolation
+       set, 100 and 1,000 frames at ±50 ppm without a lost symbol or loss of
+       lock
+   * - First data symbols of an acquisition
+     - ``make test-top-first-symbols``
+     - four noiseless two-ray carriers whose first S is sent 72 and 48
+       samples late and 30 and 60 samples early, so that D0 of frame 0 is
+       windowed 4 to 82 samples before its useful part, every data symbol
+       from D0 on against -38 dB
+   * - Delay range of the interpolation sets
+     - ``make test-top-echo-ends``
+     - one noiseless carrier per set with a -6 dB echo at the end of the
+       set's range (24, 48 and 112 samples, and 24 for set 0), average EVM
+       against -38 dB
+   * - Carrier spacing
+     - ``make test-top-spacing``
+     - two noiseless carriers at the least centre spacing of 19.2 MHz, and
+       a second pair at the same spacing with offsets of four spacings
+       toward each other, every data symbol against -38 dB
    * - Flow control and errors
      - ``make test-top-random-stall``, ``make test-top-overflow``,
        ``make test-top-restart``, ``make test-top-retune``
