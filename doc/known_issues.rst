@@ -44,16 +44,18 @@ Failing tests
        run before the first R correction was stepped whole and before the
        smoothed-peak detection.
    * - ``make test-top-first-symbols`` fails
-     - D0 of frame 0 misses -38 dB on the two carriers whose first S is
-       sent early, at -4.55 dB for 30 samples (carrier 2) and +15.65 dB for
-       60 samples (carrier 3). These windows are placed from the detection
-       alone, 52 and 82 samples before the useful part in the
-       double-precision receiver, so the two-ray channel lies outside set
-       1's range until R's measurement moves the window. The
-       double-precision receiver reaches -4.5 and +23.5 dB on the same
-       symbols. Every later symbol of both carriers meets -38 dB, and so
-       does every symbol of the two carriers whose S is sent 72 and 48
-       samples late (worst -45.84 and -43.17 dB).
+     - D0 of frame 0 misses -38 dB on three of the four two-ray carriers,
+       at -30.06 dB with the first S sent 30 samples late (carrier 1),
+       -4.55 dB with it sent 30 samples early (carrier 2) and +15.65 dB with
+       it sent 60 samples early (carrier 3). These windows are placed from
+       the detection alone, 21, 52 and 82 samples before the useful part in
+       the double-precision receiver, so the channel reaches past set 1's
+       range of 0 to 40 samples until R's measurement moves the window. The
+       double-precision receiver reaches -29.94, -4.49 and +23.50 dB on the
+       same symbols (``python -m iwmodel.compare`` on the case). Every later
+       symbol meets -38 dB, and so does every symbol of the carrier whose S
+       is sent 72 samples late, with its D0 window 4 samples before the
+       useful part (worst -45.93 dB).
    * - ``make test-top-sco-sets`` fails
      - At ±50 ppm interpolation sets 0, 2 and 3 miss the 1 dB margin over
        the receiver with exact timing (synchronization chapter, Sampling

@@ -109,7 +109,7 @@ Features and tests
        lock
    * - First data symbols of an acquisition
      - ``make test-top-first-symbols``
-     - four noiseless two-ray carriers whose first S is sent 72 and 48
+     - four noiseless two-ray carriers whose first S is sent 72 and 30
        samples late and 30 and 60 samples early, so that D0 of frame 0 is
        windowed 4 to 82 samples before its useful part, every data symbol
        from D0 on against -38 dB
