@@ -159,7 +159,7 @@ class FloatRx:
             kind = slot % (self.n_data + 2)
             n = np.arange(wf.SYM_LEN)
             rot = r[pos:pos + wf.SYM_LEN] * np.exp(-1j * (theta + 2 * np.pi * freq * n))
-            theta = np.mod(theta + 2 * np.pi * freq * wf.SYM_LEN, 2 * np.pi)
+            period_freq = freq
             win = rot[wf.CP_LEN - WINDOW_ADVANCE:wf.CP_LEN - WINDOW_ADVANCE + wf.FFT_N]
             bins = np.fft.fft(8 * win) / 32
             w_off = jump - tau
@@ -224,6 +224,9 @@ class FloatRx:
             settle = False
             tau += rho - step
             period += step
+
+            # the derotator turns every sample the framer counts, so a step carries the phase on
+            theta = np.mod(theta + 2 * np.pi * period_freq * period, 2 * np.pi)
             pos += period
             slot += 1
             if kind == self.n_data + 1:
