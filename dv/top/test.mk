@@ -27,7 +27,7 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-64-frames test-top-random test-top-restart-clock test-top-cfg-err \
   test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat \
   test-top-window-step test-top-late-detection test-top-reacquire test-top-cfg-err-disable \
-  test-model-detect test-top-interp-sets
+  test-model-detect test-top-interp-sets test-top-random-seed6-sco
 
 .PHONY: top-sim test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-64-frames \
   test-top-random-stall \
@@ -37,7 +37,7 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-random test-top-random-more test-top-random-reduced test-top-restart-clock \
   test-top-cfg-err test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat \
   test-top-window-step test-top-late-detection test-top-reacquire test-top-cfg-err-disable \
-  test-model-detect test-top-interp-sets
+  test-model-detect test-top-interp-sets test-top-random-seed6-sco
 
 top-sim: $(TOP_SIM)
 
@@ -130,11 +130,15 @@ test-top-random-more: $(TOP_SIM) pyenv
 	$(TOP_GROUP) random-more randcase $(RANDOM_SEEDS_MORE)
 
 # random seeds cut down to the carriers that show their EVM misses, outside make test
-RANDOM_REDUCED := seed69_set3 seed6_pair seed186_three seed59_restart
+RANDOM_REDUCED := seed69_set3 seed6_pair seed186_three seed59_restart seed6_sco
 
 test-top-random-reduced: $(TOP_SIM) pyenv
 	rc=0; for name in $(RANDOM_REDUCED); do \
 	  $(TOP_RUN) random-$$name top_random_$$name stream yes || rc=1; done; exit $$rc
+
+# the carrier of seed 6 that misses the margin, alone and over one frame
+test-top-random-seed6-sco: $(TOP_SIM) pyenv
+	$(TOP_RUN) random-seed6-sco top_random_seed6_sco stream yes
 
 test-top-restart-clock: $(TOP_SIM) pyenv
 	$(TOP_RUN) restart-clock top_restart_clock restart_clock no +stall=none
