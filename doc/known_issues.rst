@@ -16,16 +16,52 @@ Failing tests
    * - Test
      - Reason
    * - ``make test-top-random`` fails
-     - Two of the five seeds miss on one carrier each, both on the two-ray
+     - Two of the eight seeds miss on one carrier each, both on the two-ray
        channel without noise. Seed 186, carrier 1 (set 1, three carriers
-       with aligned starts) reaches -35.79 dB against -38 dB: D0 of the
-       first frame, and D1 when R's measurement arrives after D1's period
-       has started, are windowed before R's correction, about 7 samples
-       early on this channel, so the echo lies outside set 1's range and
-       these symbols weigh heavily in an average over N_D = 4. Seed 6,
-       carrier 2 (5.4 ppm) reaches -36.28 dB against the double-precision
-       receiver's -38.39 dB and its 0.3 dB margin; its cause has not been
-       traced. Tags, order, lost symbols and counters pass for every seed.
+       with aligned starts) reaches -35.79 dB against -38 dB. D0 of frame 0
+       is windowed before R's correction, about 7 samples early on this
+       channel, so the echo lies outside set 1's range. D1 of frame 0 is
+       windowed before it too, because the design enters R's measurement
+       one period later than the double-precision receiver, which enters it
+       at the shortest delay that the synchronization chapter allows. With
+       one period more, that receiver gives D1 -26.7 dB, where the design
+       gives -28.0 dB and the receiver -38.2 dB. Without frame 0's D0 and D1
+       the carrier reaches -41.58 dB, and D2, which takes D1's pilots, is
+       the only other symbol above -38 dB (-37.34 dB). The double-precision
+       receiver itself reaches -37.14 dB, because of D0 alone. Seed 6,
+       carrier 2 (5.41 ppm,
+       set 1) reaches -36.28 dB against the double-precision receiver's
+       -37.79 dB and its 0.3 dB margin, for the reason given under
+       ``make test-top-random-seed6-sco``. Tags, order, lost symbols and
+       counters pass for every seed.
+   * - ``make test-top-random-seed6-sco`` fails
+     - Carrier 2 of seed 6 alone over one frame reaches -31.79 dB against
+       the double-precision receiver's -33.00 dB. The whole excess is in D0,
+       which is windowed before R's correction with the echo outside set 1's
+       range, where its EVM moves by about 1.5 dB per sample of window
+       position (-26.57 dB against -27.99 dB). D1 to D3 are within 0.5 dB.
+       The design's D0 agrees with that of the double-precision receiver
+       moved one sample earlier to -54.8 dB, and with the unmoved receiver
+       to -42.2 dB only. That receiver has an ideal front end. Run on the
+       output of the bit-exact front-end and DDC models (iwmodel.fe,
+       iwmodel.ddc) at carrier 2's decimation phase, it places R and D0 one
+       sample earlier, matches every data symbol of the design to -52 dB
+       or better and reaches -31.98 dB, within the margin (over four
+       frames -37.00 dB against the design's -36.79 dB). The design
+       therefore follows the synchronization chapter here, and the miss
+       comes from the reference's front end. The two largest values of the
+       smoothed peak of this S differ by 13 to 47 ppm of Q, depending on
+       the decimation phase, and R's first reading lies
+       0.04 to 0.09 samples from the rounding of the first correction, so
+       a fraction of a sample of front-end delay moves the window by one
+       sample until R corrects it. The interface chapter does not give the
+       decimation phase of a carrier at the top level, so the reference
+       cannot use the front-end models without taking the phase from the
+       design (it was found by trying all four). The data_start events
+       agree: 4,652 clocks from D0 to D1 (a step of 11 samples, as in both
+       receivers) and, over four frames, 4,612 clocks from D0 to D1 of
+       frame 1 (one slip, which the receiver on the front-end models also
+       orders in frame 1).
    * - ``make synth`` fails
      - Outside CI. On the RTL at the start of this landing, synthesis of the
        full design finished, but its memory check stops the target:
@@ -34,15 +70,30 @@ Failing tests
        change in this landing. The timing step, started by hand on the same
        netlist, had not finished when this landed.
    * - ``make test-top-random-reduced`` fails
-     - Outside CI. The cut-down cases seed186_three (carrier 1, -35.21 dB)
-       and seed59_restart (carrier 0, -35.24 dB) miss -38 dB for the reason
-       above.
+     - Outside CI. The cut-down cases seed186_three (carrier 1, -35.78 dB)
+       and seed59_restart (carrier 0, -36.31 dB) miss -38 dB in D0 and D1
+       of the first frame after acquisition, for the reason given under
+       ``make test-top-random``, and seed6_sco misses for the reason given
+       under ``make test-top-random-seed6-sco``.
    * - ``make test-top-random-more`` fails
-     - Outside CI. Seeds with an aligned noiseless two-ray carrier miss
-       -38 dB for the reason above, and a noiseless retuned two-ray carrier
-       of seed 144 reaches -36.00 dB with no reference. The seeds were last
-       run before the first R correction was stepped whole and before the
-       smoothed-peak detection.
+     - Outside CI. Seven of the 21 seeds miss. In seeds 19, 53, 59, 94 and
+       96 each miss is a noiseless two-ray carrier with set 1 in a seed with
+       aligned starts, and its only data symbols above -38 dB are D0 and D1
+       of the first frame after an acquisition (-26.41 to -28.01 dB), for
+       the reason given under ``make test-top-random``. Without those two
+       symbols every such carrier reaches -40.47 to -45.08 dB. Carrier 0 of
+       seed 59 is restarted in frame 1, and after it acquires frame 2 its
+       D0 reaches -33.75 dB. Seeds 151 and 170 miss the margin on carrier 2,
+       noiseless with a clock offset on a flat channel
+       (7.91 ppm with set 3, and 11.21 ppm with set 2): -41.50 and
+       -41.97 dB against the double-precision receiver's -42.03 and
+       -42.51 dB. The design's own error is the difference, -51.0 and
+       -51.3 dB, within the -42 dB that the noise budget allocates to the
+       stages (Noise budget, Total). The receiver on the front-end models
+       gives the same reference within 0.1 dB, so the front end does not
+       explain it. The margin is given for 30 dB SNR, where such an error
+       adds 0.03 dB, and the random cases apply it unchanged to noiseless
+       carriers with a clock offset.
    * - Target
      - Best figure and reason
    * - Any carrier under 10 % of a stage's input rate fits one front-end
@@ -170,6 +221,14 @@ Weaknesses found and left
        centre toward the echo, so the first data symbols' first path lies
        before the window start until R's measurement moves the window. No
        case has such a channel.
+   * - Front end of the double-precision receiver
+     - The receiver has an ideal front end, whose delay differs from that of
+       the stepwise decimators and the DDC by a fraction of a sample. Until
+       R's correction its windows can lie one sample from the design's, and
+       on a two-ray carrier with set 1 D0 of the first frame then differs by
+       about 1.5 dB. The interface chapter gives no decimation phase of a
+       carrier at the top level, so the bit-exact front-end models cannot
+       take its place.
    * - Sample slip during S
      - A slip inside S would move the centre by up to about 130 samples.
        Slips come from the timing loop, which a restart clears, so none is
