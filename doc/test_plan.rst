@@ -95,8 +95,8 @@ Features and tests
        ``make test-top-interp-sets``, ``make test-top-set3-flat``,
        ``make test-top-window-step``, ``make test-top-late-detection``,
        ``make test-top-reacquire``, ``make test-top-random``,
-       ``make test-top-random-more`` and ``make test-top-random-reduced``
-       (outside CI)
+       ``make test-top-random-seed6-sco``, ``make test-top-random-more`` and
+       ``make test-top-random-reduced`` (outside CI)
      - EVM targets for every interpolation set, after a window step, a late
        detection and a re-acquisition after data, lost symbols, tags, order,
        whole symbols, counters
@@ -122,6 +122,34 @@ Features and tests
        ``make gate-x-top`` (outside CI)
      - a netlist started from unknown state leaves reset with every control
        output known
+
+Random seeds
+------------
+
+``make test-top-random`` runs the seeds 69, 6, 42, 186, 77, 144, 115 and 80
+of iwmodel.randcase in CI. Between them they cover both ends of N_D, aligned
+starts, a restart and a retune of one carrier while the others run, sampling
+clock offsets with and without noise, and stalls within and beyond the
+specified pattern. ``make test-top-random-more`` runs 21 seeds outside CI,
+three of which (80, 115 and 144) are also in the CI list. Most of a case's
+time goes to the vector generation with the double-precision and ideal
+receivers (seed 2 simulates for 11 of its 43 s).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Target
+     - Seeds
+     - Run time (shared build machine, load 22 to 30)
+   * - ``make test-top-random``
+     - 69, 6, 42, 186, 77, 144, 115, 80
+     - 256 s, 19 to 55 s per seed
+   * - ``make test-top-random-more``
+     - 2, 19, 21, 30, 32, 38, 53, 59, 68, 80, 89, 94, 96, 106, 115, 144,
+       151, 170, 182, 183, 191
+     - 1,291 s, 16 to 89 s per seed, and 249 and 289 s for seeds 30 and
+       21, whose single frame holds 252 data symbols
 
 Corner cases of the requirements
 --------------------------------
