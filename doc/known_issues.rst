@@ -36,32 +36,26 @@ Failing tests
        counters pass for every seed.
    * - ``make test-top-random-seed6-sco`` fails
      - Carrier 2 of seed 6 alone over one frame reaches -31.79 dB against
-       the double-precision receiver's -33.00 dB. The whole excess is in D0,
-       which is windowed before R's correction with the echo outside set 1's
-       range, where its EVM moves by about 1.5 dB per sample of window
-       position (-26.57 dB against -27.99 dB). D1 to D3 are within 0.5 dB.
-       The design's D0 agrees with that of the double-precision receiver
-       moved one sample earlier to -54.8 dB, and with the unmoved receiver
-       to -42.2 dB only. That receiver has an ideal front end. Run on the
-       output of the bit-exact front-end and DDC models (iwmodel.fe,
-       iwmodel.ddc) at carrier 2's decimation phase, it places R and D0 one
-       sample earlier, matches every data symbol of the design to -52 dB
-       or better and reaches -31.98 dB, within the margin (over four
-       frames -37.00 dB against the design's -36.79 dB). The design
+       the double-precision receiver's -33.00 dB. The whole excess is in D0
+       (-26.57 dB against -27.99 dB), which is windowed before R's
+       correction with the echo outside set 1's range, where its EVM moves
+       by about 1.5 dB per sample of window position. D1 to D3 are within
+       0.5 dB. The double-precision receiver has an ideal front end. Run on
+       the output of the bit-exact front-end and DDC models at carrier 2's
+       decimation phase (``python -m iwmodel.compare --front-end-models``),
+       it reaches -31.86 dB, within the margin, and every data symbol
+       differs from the design's by -51.6 dB or less. Over four frames it
+       reaches -36.93 dB against the design's -36.79 dB. The design
        therefore follows the synchronization chapter here, and the miss
-       comes from the reference's front end. The two largest values of the
-       smoothed peak of this S differ by 13 to 47 ppm of Q, depending on
-       the decimation phase, and R's first reading lies
-       0.04 to 0.09 samples from the rounding of the first correction, so
-       a fraction of a sample of front-end delay moves the window by one
-       sample until R corrects it. The interface chapter does not give the
-       decimation phase of a carrier at the top level, so the reference
-       cannot use the front-end models without taking the phase from the
-       design (it was found by trying all four). The data_start events
-       agree: 4,652 clocks from D0 to D1 (a step of 11 samples, as in both
-       receivers) and, over four frames, 4,612 clocks from D0 to D1 of
-       frame 1 (one slip, which the receiver on the front-end models also
-       orders in frame 1).
+       comes from the reference's front end, whose delay differs by a
+       fraction of a sample and places R and D0 one sample later. The
+       interface chapter does not give the decimation phase of a carrier at
+       the top level, so the reference cannot use the front-end models
+       without taking the phase from the design (the closest of the four is
+       taken). The data_start events show the design's steps: 4,652 clocks
+       from D0 to D1 (a step of 11 samples, as in both receivers) and, over
+       four frames, 4,612 clocks from D0 to D1 of frame 1 (one slip, which
+       the receiver on the front-end models orders in frame 1 too).
    * - ``make synth`` fails
      - Outside CI. On the RTL at the start of this landing, synthesis of the
        full design finished, but its memory check stops the target:

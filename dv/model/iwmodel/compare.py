@@ -6,6 +6,12 @@ DIR is the case folder of a top-level run (expected.npz and axis.txt). The
 vectors are generated again from the case, and the double-precision receiver
 (float_rx) and the receiver with exact timing and channel (ideal_rx) run on
 them. Only the first signal of each carrier is compared.
+
+--front-end-models runs the double-precision receiver once more on the output
+of the bit-exact front-end and DDC models at each of the four decimation
+phases, and prints how close each comes to the design symbol by symbol. The
+interface chapter does not give a carrier's phase at the top level, so the
+closest phase points to the design's.
 """
 import argparse
 import os
@@ -15,6 +21,8 @@ import numpy as np
 
 from . import case as cases
 from . import check
+from . import ddc
+from . import fe
 from . import float_rx
 from . import gen
 from . import ideal_rx
@@ -35,6 +43,7 @@ class Profile:
         self.err = np.zeros(wf.NUM_ACTIVE)
         self.ref = np.zeros(wf.NUM_ACTIVE)
         self.symbols = {}
+        self.values = {}
 
     def add(self, frame, index, values, seg):
         ref = seg["values"][frame, index]
@@ -44,6 +53,7 @@ class Profile:
         self.err += err
         self.ref += power
         self.symbols[(frame, index)] = db(err.sum(), power.sum())
+        self.values[(frame, index)] = values
 
     def total(self):
         return db(self.err.sum(), self.ref.sum())
@@ -70,10 +80,49 @@ def design_profile(symbols, seg):
     return profile
 
 
-def compare(case, folder, only=None):
+def model_basebands(carrier, first):
+    """Carrier baseband from the front-end and DDC models at the four decimation phases, in the
+    units of float_rx.baseband."""
+    plan = fe.plan_word(1, wf.center_word(carrier["center_hz"]))
+    stage2 = np.array(fe.stage2(list(first[plan[2]]), plan[3], 0), dtype=np.int64)
+    count = len(stage2)
+    word = np.full(count, plan[5])
+    invert = np.full(count, bool(plan[4]))
+    hold = np.zeros(count, bool)
+    out = {}
+    for slot in range(4):
+        re, im, _ = ddc.carrier(stage2, word, invert, hold, slot)
+        phase = (slot + 1) % 4
+        out[phase] = (re[phase::4] + 1j * im[phase::4]) / 8.0
+    return out
+
+
+def front_end_models(carrier, seg, design, first):
+    for phase, r in sorted(model_basebands(carrier, first).items()):
+        rx = float_rx.FloatRx(carrier["n_data"], carrier["interp_set"], carrier["freq_kp"],
+                              carrier["freq_ki"], carrier["time_kp"], carrier["time_ki"],
+                              carrier["det_threshold"])
+        model = Profile()
+        for sym in rx.run(r):
+            if sym.frame < len(seg["values"]):
+                model.add(sym.frame, sym.index, sym.values, seg)
+        common = sorted(set(model.values) & set(design.values))
+        diffs = []
+        for key in common:
+            data = ~seg["pilot"][key[1]]
+            ref = seg["values"][key[0], key[1]][data]
+            diffs.append(db(np.sum(np.abs(model.values[key][data] - design.values[key][data]) ** 2),
+                            np.sum(np.abs(ref) ** 2)))
+        worst = max(diffs) if diffs else np.inf
+        print(f"MEASURED front_end_models carrier {carrier['id']} phase {phase} double {model.total():.2f} "
+              f"difference to the design median {np.median(diffs):.1f} worst {worst:.1f} dB")
+
+
+def compare(case, folder, only=None, models=False):
     expected = dict(np.load(os.path.join(folder, "expected.npz")))
     symbols = check.split_symbols(check.read_axis(os.path.join(folder, "axis.txt")))
     samples, _ = gen.build(case)
+    first = fe.stage1(samples.reshape(-1, 4)) if models else None
     for carrier in case["carriers"]:
         cid = carrier["id"]
         if only is not None and cid != only:
@@ -104,6 +153,8 @@ def compare(case, folder, only=None):
         for low, high in BANDS:
             print(f"MEASURED band_evm_db carrier {cid} v {low}-{high - 1} design {design.band(low, high):.2f} "
                   f"double {model.band(low, high):.2f}")
+        if models:
+            front_end_models(carrier, seg, design, first)
     return 0
 
 
@@ -112,9 +163,10 @@ def main(argv=None):
     parser.add_argument("--case", required=True)
     parser.add_argument("--dir", required=True)
     parser.add_argument("--carrier", type=int)
+    parser.add_argument("--front-end-models", action="store_true")
     args = parser.parse_args(argv)
     case = cases.load(args.case)
-    return compare(case, args.dir, args.carrier)
+    return compare(case, args.dir, args.carrier, args.front_end_models)
 
 
 if __name__ == "__main__":
