@@ -127,10 +127,11 @@ Random seeds
 ------------
 
 ``make test-top-random`` runs the seeds 69, 6, 42, 186, 77, 144, 115 and 80
-of iwmodel.randcase in CI. Between them they cover both ends of N_D, aligned
+of iwmodel.randcase in CI. Between them they cover N_D from 4 to 60, aligned
 starts, a restart and a retune of one carrier while the others run, sampling
 clock offsets with and without noise, and stalls within and beyond the
-specified pattern. ``make test-top-random-more`` runs 21 seeds outside CI,
+specified pattern. N_D = 252 gives a frame of more than a million clocks and
+is run only by seeds 21 and 30 outside CI. ``make test-top-random-more`` runs 21 seeds outside CI,
 three of which (80, 115 and 144) are also in the CI list. Most of a case's
 time goes to the vector generation with the double-precision and ideal
 receivers (seed 2 simulates for 11 of its 43 s).

@@ -7,8 +7,9 @@ export TOP_BUILD TOP_SIM
 # frame count of the aligned four-carrier run in CI
 ALIGNED_FRAMES ?= 8
 
-# random seeds; the CI group covers both ends of N_D, aligned starts, restart and retune, clock
-# offsets with and without noise, and stalls within and beyond the specified pattern
+# random seeds; the CI group covers N_D from 4 to 60, aligned starts, restart and retune, clock
+# offsets with and without noise, and stalls within and beyond the specified pattern. N_D = 252
+# takes a frame of over a million clocks, so only seeds 21 and 30 of the longer list hold it
 RANDOM_SEEDS_CI ?= 69 6 42 186 77 144 115 80
 RANDOM_SEEDS_MORE ?= 2 19 21 30 32 38 53 59 68 80 89 94 96 106 115 144 151 170 182 183 191
 
