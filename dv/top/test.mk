@@ -7,9 +7,10 @@ export TOP_BUILD TOP_SIM
 # frame count of the aligned four-carrier run in CI
 ALIGNED_FRAMES ?= 8
 
-# random seeds; the CI group covers both ends of N_D, aligned starts, restart and retune, and
-# stalls within and beyond the specified pattern
-RANDOM_SEEDS_CI ?= 69 6 42 186 77
+# random seeds; the CI group covers N_D from 4 to 60, aligned starts, restart and retune, clock
+# offsets with and without noise, and stalls within and beyond the specified pattern. N_D = 252
+# takes a frame of over a million clocks, so only seeds 21 and 30 of the longer list hold it
+RANDOM_SEEDS_CI ?= 69 6 42 186 77 144 115 80
 RANDOM_SEEDS_MORE ?= 2 19 21 30 32 38 53 59 68 80 89 94 96 106 115 144 151 170 182 183 191
 
 TOP_TB_SRC := $(wildcard $(IW_ROOT)/dv/top/*.sv $(IW_ROOT)/dv/top/*.svh $(IW_ROOT)/dv/top/*.f) \
@@ -28,7 +29,7 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat \
   test-top-window-step test-top-late-detection test-top-reacquire test-top-cfg-err-disable \
   test-model-detect test-top-interp-sets test-top-first-symbols test-top-sco-sets \
-  test-top-echo-ends test-top-spacing
+  test-top-echo-ends test-top-spacing test-top-random-seed6-sco
 
 .PHONY: top-sim test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-64-frames \
   test-top-random-stall \
@@ -39,7 +40,7 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-cfg-err test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat \
   test-top-window-step test-top-late-detection test-top-reacquire test-top-cfg-err-disable \
   test-model-detect test-top-interp-sets test-top-first-symbols test-top-sco-sets \
-  test-top-echo-ends test-top-spacing
+  test-top-echo-ends test-top-spacing test-top-random-seed6-sco
 
 top-sim: $(TOP_SIM)
 
@@ -132,11 +133,15 @@ test-top-random-more: $(TOP_SIM) pyenv
 	$(TOP_GROUP) random-more randcase $(RANDOM_SEEDS_MORE)
 
 # random seeds cut down to the carriers that show their EVM misses, outside make test
-RANDOM_REDUCED := seed69_set3 seed6_pair seed186_three seed59_restart
+RANDOM_REDUCED := seed69_set3 seed6_pair seed186_three seed59_restart seed6_sco
 
 test-top-random-reduced: $(TOP_SIM) pyenv
 	rc=0; for name in $(RANDOM_REDUCED); do \
 	  $(TOP_RUN) random-$$name top_random_$$name stream yes || rc=1; done; exit $$rc
+
+# the carrier of seed 6 that misses the margin, alone and over one frame
+test-top-random-seed6-sco: $(TOP_SIM) pyenv
+	$(TOP_RUN) random-seed6-sco top_random_seed6_sco stream yes
 
 test-top-restart-clock: $(TOP_SIM) pyenv
 	$(TOP_RUN) restart-clock top_restart_clock restart_clock no +stall=none
