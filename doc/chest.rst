@@ -331,11 +331,13 @@ Each pilot from symbol n' is turned to symbol n by
 
 .. math::
 
-   \theta = (\Phi_n - \Phi_{n'}) + \operatorname{round}(k_g (T_n - T_{n'}) / 4)
+   \theta = (\Phi_n - \Phi_{n'}) + \operatorname{round}(k_g (T_n + 256 X_n - T_{n'}) / 4)
 
 in 2^-16 turn with T in 8-fraction-bit samples and k_g = 3 g - 383, which
 undoes the common phase, the slips and the measured drift between the two
-symbols. The reference entry uses T of R. The grid value is
+symbols. X_n is the window correction of the next section, in whole samples,
+and is zero for every symbol windowed after R's correction. The reference
+entry uses T of R. The grid value is
 G(g) = (1 - w) P_e e^(j 2 pi theta_e) + w P_l e^(j 2 pi theta_l).
 
 The setup of a data job is pipelined over nine clocks, counted from the clock
@@ -345,6 +347,59 @@ is checked and Phi_n is looked up in the next clock. The four pilot phases
 then pass three steps, one phase per clock: the pilot symbols m_e and m_l
 with their stamp blocks, the lookups of their Phi, W and stamps, and the
 differences and weights.
+
+Windows placed before R's correction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first data symbols of an acquisition are windowed from the correlator's
+detection alone. The framer steps out the error that R's measurement finds
+only in the first period that starts after that measurement has been entered
+(synchronization chapter, Timing loop). These windows keep the framer's 8
+samples of extra lead plus the error of the detection, up to about 90 samples
+in all after an early detection, and the interpolation sets are designed for
+a window 16 samples before the useful part. iw_sync marks their
+symbols with tag.uncorrected (internal streams chapter). Each of them is
+interpolated as if its window had been placed from R. Its pilots and grid are
+turned to a window X_n whole samples later, the frequency interpolation runs
+on that grid, and the estimate is turned back by the same X_n, so h belongs to
+the stored bins as for any other symbol.
+
+When meas_o sends the from_ref pulse of the R of frame f, with delay D_R, the
+estimator keeps for the carrier and the frame parity f mod 2 the placement
+
+.. math::
+
+   P_f = T_R - D_R - 4096 \pmod{2^{16}}
+
+with T_R the tracked offset of that R (its win_offset) and D_R as sent, after
+saturation. P_f is the tracked offset of a window that lies exactly 16
+samples before the useful part by R's measurement, carried to the symbols of
+frame f by the tracked offsets. It replaces the entry of frame f - 2. An R
+whose from_ref pulse is not sent (a failed check, a stale epoch, a restart
+while its job or its sum is under way) makes no entry.
+
+A data job for D_m of frame f uses
+
+.. math::
+
+   X_n = \left\lfloor (P_f - T_n + 128) / 256 \right\rfloor
+
+when the symbol's tag has uncorrected set and the entry of frame parity
+f mod 2 holds frame f when the job is taken from the queue. The difference
+P_f - T_n is taken modulo 2^16 as a signed number, so X_n lies in
+-128 .. 127 samples. Every other data job uses X_n = 0. X_n enters the turn
+theta of both pilots of every grid position and the turn back after the
+frequency interpolation, and nothing else: the stored bins, the pilot table,
+the continual-pilot measurements and meas_o do not change.
+
+A restart clears both entries of the carrier. A failed R search in acquire
+restarts the carrier, so no window of that acquisition is turned. A failed R
+check in track leaves no entry for its frame, and an uncorrected symbol of
+that frame, which exists only when the first R's correction has not been
+entered by then, keeps X_n = 0. The reference job of an R runs ahead of the
+data job of its D0, and its entry is made at most about 250 clocks after the
+reference job ends, while the data job of D0 is triggered only when D3 has
+been written, more than 13,000 clocks after R.
 
 Frequency interpolation
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -360,7 +415,7 @@ d = v - 1 - 3 g0 (0, 1 or 2) and k = v - 384. The estimate is
 
 .. math::
 
-   h(v) = e^{-j 2 \pi c_s k / 1024}
+   h(v) = e^{-j 2 \pi (c_s + X_n) k / 1024}
           \sum_{t=-5}^{6} c_{s,e,d}(t)\, G(g_0 + t)\, e^{j 2 \pi c_s k_{g_0+t} / 1024}
 
 with the coefficient row chosen by the set s = cfg_i[c].interp_set, the edge
@@ -408,9 +463,13 @@ noise on the grid. A Wiener row uses the grid positions g0 - 5 .. g0 + 6 that
 exist, the nearest first up to the set's tap count, so the taps move inward
 at the band edges. Coefficients have 14 fraction bits. The accumulated sum is
 rounded by 12 bits, keeping two guard bits, and saturated to 18 bits. It is
-then turned back by the table value e^(-j 2 pi i / 256) with
-i = (c_s / 4) k mod 256, which has 14 fraction bits, rounded by 16 bits and
-saturated to 16 bits.
+then turned back by e^(-j 2 pi i / 1024) with i = (c_s + X_n) k mod 1024,
+rounded by 16 bits and saturated to 16 bits. The factor is the table value
+e^(-j 2 pi (i div 4) / 256) times the fine step e^(-j 2 pi (i mod 4) / 1024),
+both with 14 fraction bits, and the product is rounded by 14 bits. The fine
+steps are 16,384, 16,384 - 101j, 16,383 - 201j and 16,381 - 302j. Because
+every centre is a multiple of 4, i mod 4 is (X_n k) mod 4, and the fine step
+is 16,384 whenever X_n = 0.
 
 Output
 ~~~~~~
@@ -437,8 +496,8 @@ Restart and epochs
 ------------------
 
 restart_i[c] clears the carrier's slot valid bits, pilot-group stamps, its
-queued jobs, its pending triggers, the stored continual-pilot bins and phases
-and the noise average, all in that clock. Bins, rsearch pulses and jobs of a
+queued jobs, its pending triggers, the stored continual-pilot bins and phases,
+the noise average and the placements of R, all in that clock. Bins, rsearch pulses and jobs of a
 stale epoch are discarded where they arrive. A job that is already running
 for the output finishes (iw_eq may have admitted it). Its slot is not
 rewritten while it runs, because the restarted carrier writes its first new

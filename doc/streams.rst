@@ -79,6 +79,16 @@ estimate from R does not enter it, because such a correction changes the
 estimate and not the window. Only differences between two symbols of one
 carrier are used.
 
+tag.uncorrected marks the windows that were placed from a detection alone. It
+is set on every symbol of a carrier whose period starts after the window of
+the first R that follows a detection has started and before iw_sync has
+entered that R's from_ref measurement. The period that starts first after the
+measurement has been entered carries the step that removes the error, and it
+and every later symbol have the bit clear until the next detection. When the
+first R's measurement is never entered, the bit stays set until a later R's
+measurement is. D0 of the first frame always has it set, because R's
+measurement cannot arrive before D0's period starts.
+
 Bins
 ----
 

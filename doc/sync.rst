@@ -309,6 +309,9 @@ counter wraps at 256.
      - -((tau - K) >>> 16) at p = 112, modulo 2^16
    * - bin_shift
      - 0, set by iw_fft
+   * - uncorrected
+     - set when the first R after a detection had started its window, and its
+       from_ref measurement had not been entered, at p = 0 of the period
    * - first, last
      - set at p = 112 and p = 1,135
 
