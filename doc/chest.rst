@@ -385,9 +385,8 @@ A data job for D_m of frame f uses
    X_n = \left\lfloor (P_f - T_n + 128) / 256 \right\rfloor
 
 when the symbol's tag has uncorrected set and the entry of frame parity
-f mod 2 holds frame f when the job is taken from the queue. The difference
-P_f - T_n is taken modulo 2^16 as a signed number, so X_n lies in
--128 .. 127 samples. Every other data job uses X_n = 0. X_n enters the turn
+f mod 2 holds frame f when the job is triggered. The sum P_f - T_n + 128 is
+taken modulo 2^16 as a signed number, so X_n lies in -128 .. 127 samples. Every other data job uses X_n = 0. X_n enters the turn
 theta of both pilots of every grid position and the turn back after the
 frequency interpolation, and nothing else: the stored bins, the pilot table,
 the continual-pilot measurements and meas_o do not change.
@@ -396,10 +395,11 @@ A restart clears both entries of the carrier. A failed R search in acquire
 restarts the carrier, so no window of that acquisition is turned. A failed R
 check in track leaves no entry for its frame, and an uncorrected symbol of
 that frame, which exists only when the first R's correction has not been
-entered by then, keeps X_n = 0. The reference job of an R runs ahead of the
-data job of its D0, and its entry is made at most about 250 clocks after the
-reference job ends, while the data job of D0 is triggered only when D3 has
-been written, more than 13,000 clocks after R.
+entered by then, keeps X_n = 0. The entry of an R is made at most about 250
+clocks after its reference job ends, and that job is triggered by R's search
+result and waits at most for the backlog of four aligned carriers, while the
+data job of D0 is triggered only when D3 has been written, more than 13,000
+clocks after R.
 
 Frequency interpolation
 ~~~~~~~~~~~~~~~~~~~~~~~
