@@ -92,6 +92,7 @@ package iw_pkg;
     logic [DataIdxW-1:0] data_index;
     logic signed [WinOffW-1:0] win_offset;
     bin_shift_t bin_shift;
+    logic uncorrected;
     logic first;
     logic last;
   } tag_t;

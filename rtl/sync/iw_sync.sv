@@ -40,6 +40,7 @@ module iw_sync
   loop_t [NumCarriers-1:0] freq;
   logic [NumCarriers-1:0][WinOffW-1:0] win_frac;
   logic [NumCarriers-1:0][15:0] rate;
+  logic [NumCarriers-1:0] uncorrected;
   period_evt_t period;
   logic ref_start;
   carrier_t ref_carrier;
@@ -104,6 +105,7 @@ module iw_sync
       .freq_i          (freq),
       .win_frac_i      (win_frac),
       .rate_i          (rate),
+      .uncorrected_i   (uncorrected),
       .derot_o         (derot_row),
       .vec_req_o       (vec_req),
       .vec_carrier_o   (vec_carrier),
@@ -160,7 +162,8 @@ module iw_sync
       .step_o       (step),
       .freq_o       (freq),
       .win_frac_o   (win_frac),
-      .rate_o       (rate)
+      .rate_o       (rate),
+      .uncorrected_o(uncorrected)
   );
 
   `IW_ASSERT(sym_in_slot_a,

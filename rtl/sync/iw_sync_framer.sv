@@ -17,6 +17,7 @@ module iw_sync_framer
     input  loop_t        [NumCarriers-1:0]              freq_i,
     input  logic         [NumCarriers-1:0][WinOffW-1:0] win_frac_i,
     input  logic         [NumCarriers-1:0][       15:0] rate_i,
+    input  logic         [NumCarriers-1:0]              uncorrected_i,
     output derot_row_t                                  derot_o,
     output logic                                        vec_req_o,
     output carrier_t                                    vec_carrier_o,
@@ -59,6 +60,7 @@ module iw_sync_framer
   logic [3:0] fails_q[NumCarriers];
   logic ref_wait_q[NumCarriers];
   logic check_q[NumCarriers];
+  logic [NumCarriers-1:0] uncorrected_q;
 
   // row of one carrier
   carrier_t rc;
@@ -246,6 +248,7 @@ module iw_sync_framer
       derot_o.tag.data_index <= (kind_d == SymD) ? index_d : '0;
       derot_o.tag.win_offset <= win_off_d;
       derot_o.tag.bin_shift <= '0;
+      derot_o.tag.uncorrected <= uncorrected_q[rc];
       derot_o.tag.first <= first_d;
       derot_o.tag.last <= last_d;
       derot_o.angle <= AngleW'(angle_d >> (FreqWordW - AngleW));
@@ -433,6 +436,25 @@ module iw_sync_framer
       for (int c = 0; c < NumCarriers; c++) begin
         if (restart_i[c]) begin
           wrapped_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // windows of a period that started before the first r's correction was entered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      uncorrected_q <= '0;
+    end else begin
+      if (row_framing && row_end) begin
+        uncorrected_q[rc] <= uncorrected_i[rc];
+      end
+      if (detect_take) begin
+        uncorrected_q[rc] <= 1'b0;
+      end
+      for (int c = 0; c < NumCarriers; c++) begin
+        if (restart_i[c]) begin
+          uncorrected_q[c] <= 1'b0;
         end
       end
     end

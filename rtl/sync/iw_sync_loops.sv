@@ -15,7 +15,8 @@ module iw_sync_loops
     output step_t        [NumCarriers-1:0]              step_o,
     output loop_t        [NumCarriers-1:0]              freq_o,
     output logic         [NumCarriers-1:0][WinOffW-1:0] win_frac_o,
-    output logic         [NumCarriers-1:0][       15:0] rate_o
+    output logic         [NumCarriers-1:0][       15:0] rate_o,
+    output logic         [NumCarriers-1:0]              uncorrected_o
 );
 
   `include "iw_assert.svh"
@@ -227,6 +228,9 @@ module iw_sync_loops
       end
     end
   end
+
+  // the first r's correction is not entered yet, so a period that starts now keeps its error
+  assign uncorrected_o = first_ref_q;
 
   `IW_ASSERT(
       step_bounded_a,
