@@ -283,15 +283,19 @@ module iw_chest_engine
   assign ref_carrier_o = job_q.carrier;
   assign ref_frame_o   = job_q.frame;
 
-  // stage 3: weights, rotations and offset differences
+  // stage 3: weights, rotations and offset differences, from the window placed from r when
+  // the job carries a correction
+  logic signed [WinOffW-1:0] win_virtual;
+  assign win_virtual = job_q.win_offset + {job_q.correction, WinOffFracW'(0)};
+
   always_ff @(posedge clk_i) begin
     if (setup_diff) begin
       block_early_q[look_r_q] <= look_block_early_q;
       block_late_q[look_r_q] <= look_block_late_q;
       dphase_early_q[look_r_q] <= phase_n_q - look_meta_q[0].phase;
       dphase_late_q[look_r_q] <= phase_n_q - look_meta_q[1].phase;
-      dwin_early_q[look_r_q] <= job_q.win_offset - look_meta_q[0].win_offset;
-      dwin_late_q[look_r_q] <= job_q.win_offset - look_meta_q[1].win_offset;
+      dwin_early_q[look_r_q] <= win_virtual - look_meta_q[0].win_offset;
+      dwin_late_q[look_r_q] <= win_virtual - look_meta_q[1].win_offset;
       if (look_early_ok_q && look_late_ok_q) begin
         weight_early_q[look_r_q] <= 3'd4 - 3'(look_delta_q);
         weight_late_q[look_r_q]  <= 3'(look_delta_q);
@@ -502,15 +506,16 @@ module iw_chest_engine
   iw_chest_fir #(
       .GridW(GridValW)
   ) u_fir (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .set_i    (set_q),
-      .push_i   (grid_push),
-      .grid_re_i(GridValW'(grid_sum_re >>> 2)),
-      .grid_im_i(GridValW'(grid_sum_im >>> 2)),
-      .load_i   (fir_load),
-      .turn_i   (turn_load),
-      .h_o      (fir_h)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .set_i       (set_q),
+      .correction_i(job_q.correction),
+      .push_i      (grid_push),
+      .grid_re_i   (GridValW'(grid_sum_re >>> 2)),
+      .grid_im_i   (GridValW'(grid_sum_im >>> 2)),
+      .load_i      (fir_load),
+      .turn_i      (turn_load),
+      .h_o         (fir_h)
   );
 
   // stored bins, word (v + 4) / 2 read one clock before v is needed
@@ -683,6 +688,8 @@ module iw_chest_engine
       ref_sum_o.valid <= ref_run && (time_q == TimeW'(RefEnd)) && job_current;
       ref_sum_o.carrier <= job_q.carrier;
       ref_sum_o.epoch <= job_q.epoch;
+      ref_sum_o.frame <= job_q.frame;
+      ref_sum_o.win_offset <= job_q.win_offset;
       ref_sum_o.re <= CordicW'(ref_acc_re_q >>> 8);
       ref_sum_o.im <= CordicW'(ref_acc_im_q >>> 8);
     end
@@ -747,6 +754,7 @@ module iw_chest_engine
       re_o.tag.data_index <= job_q.data_index;
       re_o.tag.win_offset <= job_q.win_offset;
       re_o.tag.bin_shift <= job_q.bin_shift;
+      re_o.tag.uncorrected <= job_q.uncorrected;
       re_o.tag.first <= out_v_q == '0;
       re_o.tag.last <= out_v_q == VW'(NumActive);
       re_o.v <= out_v_q;

@@ -7,6 +7,8 @@ module iw_chest_fir
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic        [      1:0] set_i,
+    // whole samples added to the centre of the turn back
+    input  logic signed [      7:0] correction_i,
     // grid values in increasing g, one per push
     input  logic                    push_i,
     input  logic signed [GridW-1:0] grid_re_i,
@@ -120,25 +122,53 @@ module iw_chest_fir
     return FirOutW'(value);
   endfunction
 
-  // turn back by the set's centre, index (centre / 4) k mod 256 from k = -384
-  logic [7:0] turn_index_q;
+  // turn back by the set's centre and the correction, index (centre + correction) k mod 1,024
+  // from k = -384. The table holds steps of 1/256 turn, and the two low index bits select a
+  // fine step of 1/1,024 turn that multiplies the table value one clock later.
+  localparam int unsigned FineProdW = 32;
+  localparam logic signed [15:0] FineRe[4] = '{16'sd16384, 16'sd16384, 16'sd16383, 16'sd16381};
+  localparam logic signed [15:0] FineIm[4] = '{16'sd0, -16'sd101, -16'sd201, -16'sd302};
+
+  logic [9:0] turn_step;
+  logic [9:0] turn_start;
+  logic [9:0] turn_index_q;
+  logic [9:0] turn_ahead;
+  logic [1:0] coarse_fine_q;
+  logic signed [15:0] coarse_re_q, coarse_im_q;
+  logic signed [FineProdW-1:0] fine_re, fine_im;
   logic signed [15:0] turn_re_q, turn_im_q;
   logic signed [TurnProdW-1:0] turn_rr_q, turn_ii_q, turn_ri_q, turn_ir_q;
   logic signed [TurnProdW:0] turned_re, turned_im;
+
+  // -384 i mod 1,024 is 128 (5 i mod 8)
+  assign turn_step  = 10'({FirCentre[set_i], 2'b00}) + 10'(correction_i);
+  assign turn_start = {3'(turn_step * 10'd5), 7'd0};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_index_q <= '0;
     end else if (!turn_i) begin
-      turn_index_q <= {FirCentre[set_i][0], 7'd0};
+      turn_index_q <= turn_start;
     end else begin
-      turn_index_q <= turn_index_q + 8'(FirCentre[set_i]);
+      turn_index_q <= turn_index_q + turn_step;
     end
   end
 
+  // the table is read one bin ahead, so the fine step keeps the turn's timing
+  assign turn_ahead = turn_i ? turn_index_q + turn_step : turn_index_q;
+  assign fine_re = FineProdW'(coarse_re_q) * FineProdW'(FineRe[coarse_fine_q]) -
+                   FineProdW'(coarse_im_q) * FineProdW'(FineIm[coarse_fine_q]) +
+                   FineProdW'(1 << (TurnFrac - 1));
+  assign fine_im = FineProdW'(coarse_re_q) * FineProdW'(FineIm[coarse_fine_q]) +
+                   FineProdW'(coarse_im_q) * FineProdW'(FineRe[coarse_fine_q]) +
+                   FineProdW'(1 << (TurnFrac - 1));
+
   always_ff @(posedge clk_i) begin
-    turn_re_q <= TurnRe[turn_index_q];
-    turn_im_q <= TurnIm[turn_index_q];
+    coarse_re_q <= TurnRe[turn_ahead[9:2]];
+    coarse_im_q <= TurnIm[turn_ahead[9:2]];
+    coarse_fine_q <= turn_ahead[1:0];
+    turn_re_q <= 16'(fine_re >>> TurnFrac);
+    turn_im_q <= 16'(fine_im >>> TurnFrac);
     turn_rr_q <= TurnProdW'(fir_re_q) * TurnProdW'(turn_re_q);
     turn_ii_q <= TurnProdW'(fir_im_q) * TurnProdW'(turn_im_q);
     turn_ri_q <= TurnProdW'(fir_re_q) * TurnProdW'(turn_im_q);

@@ -75,6 +75,7 @@ module iw_chest_jobs
     done_job.slot = done_info.slot;
     done_job.win_offset = done_info.win_offset;
     done_job.bin_shift = done_info.bin_shift;
+    done_job.uncorrected = done_info.uncorrected;
   end
 
   // data trigger when position p + 3 is written
@@ -82,7 +83,23 @@ module iw_chest_jobs
   job_t data_job;
 
   assign data_push = done_ok && line_out.valid;
-  assign data_job  = line_out.job;
+
+  // a window placed before r's correction is interpolated as if placed from r's measurement
+  place_t data_place;
+  logic signed [WinOffW-1:0] place_diff;
+  logic signed [CorrectionW-1:0] place_step;
+
+  assign data_place = done_i.place[line_out.job.frame[0]];
+  assign place_diff = data_place.offset - line_out.job.win_offset;
+  assign place_step = CorrectionW'((place_diff + WinOffW'(1 << (WinOffFracW - 1))) >>> WinOffFracW);
+
+  always_comb begin
+    data_job = line_out.job;
+    data_job.correction = '0;
+    if (line_out.job.uncorrected && data_place.valid && (data_place.frame == line_out.job.frame)) begin
+      data_job.correction = place_step;
+    end
+  end
 
   // reference trigger
   logic ref_hit;

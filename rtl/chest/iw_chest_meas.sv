@@ -45,6 +45,7 @@ module iw_chest_meas
   } prev_t;
 
   prev_t prev_q[NumCarriers];
+  place_t place_q[NumCarriers][2];
   logic [NumCarriers-1:0] ref_ok_q;
   logic [NoiseW+1:0] noise_q[NumCarriers];
   logic [NumCarriers-1:0] noise_fresh_q;
@@ -755,6 +756,48 @@ module iw_chest_meas
           meas_o.delay <= 16'sh8000;
         end else begin
           meas_o.delay <= WinOffW'(ref_delay);
+        end
+      end
+      done_o.place[0] <= place_q[done_info_q.carrier][0];
+      done_o.place[1] <= place_q[done_info_q.carrier][1];
+    end
+  end
+
+  // placement of a window from r, kept when r's from_ref pulse is sent
+  logic ref_out_live;
+  logic signed [WinOffW-1:0] ref_delay_sent;
+
+  assign ref_out_live = (state_q == StRefOut) &&
+                        (ref_pending_q.epoch == epoch_i[ref_pending_q.carrier]);
+
+  always_comb begin
+    if (ref_delay > 19'sd32767) begin
+      ref_delay_sent = 16'sh7fff;
+    end else if (ref_delay < -19'sd32768) begin
+      ref_delay_sent = 16'sh8000;
+    end else begin
+      ref_delay_sent = WinOffW'(ref_delay);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumCarriers; c++) begin
+        place_q[c][0] <= '0;
+        place_q[c][1] <= '0;
+      end
+    end else begin
+      if (ref_out_live) begin
+        place_q[ref_pending_q.carrier][ref_pending_q.frame[0]] <= '{
+            valid: 1'b1,
+            frame: ref_pending_q.frame,
+            offset: ref_pending_q.win_offset - ref_delay_sent - WinOffW'(16 << WinOffFracW)
+        };
+      end
+      for (int c = 0; c < NumCarriers; c++) begin
+        if (restart_i[c]) begin
+          place_q[c][0].valid <= 1'b0;
+          place_q[c][1].valid <= 1'b0;
         end
       end
     end

@@ -43,6 +43,7 @@ package iw_chest_pkg;
     logic [DataIdxW-1:0] data_index;
     logic signed [WinOffW-1:0] win_offset;
     bin_shift_t bin_shift;
+    logic uncorrected;
     logic [SlotW-1:0] slot;
   } sym_info_t;
 
@@ -51,11 +52,22 @@ package iw_chest_pkg;
     sym_info_t info;
   } sym_evt_t;
 
-  // symbol written and measured
+  // tracked offset of a window placed from r, per frame parity
+  typedef struct packed {
+    logic valid;
+    logic [FrameW-1:0] frame;
+    logic signed [WinOffW-1:0] offset;
+  } place_t;
+
+  // window correction in whole samples
+  localparam int unsigned CorrectionW = 8;
+
+  // symbol written and measured, with the carrier's placements
   typedef struct packed {
     logic valid;
     sym_info_t info;
     phase_t phase;
+    place_t [1:0] place;
   } sym_done_t;
 
   // continual pilot bin
@@ -85,6 +97,8 @@ package iw_chest_pkg;
     logic [SlotW-1:0] slot;
     logic signed [WinOffW-1:0] win_offset;
     bin_shift_t bin_shift;
+    logic uncorrected;
+    logic signed [CorrectionW-1:0] correction;
   } job_t;
 
   // pilot group stamp
@@ -105,6 +119,8 @@ package iw_chest_pkg;
     logic valid;
     carrier_t carrier;
     epoch_t epoch;
+    logic [FrameW-1:0] frame;
+    logic signed [WinOffW-1:0] win_offset;
     logic signed [CordicW-1:0] re;
     logic signed [CordicW-1:0] im;
   } ref_sum_t;

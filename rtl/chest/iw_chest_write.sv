@@ -76,6 +76,7 @@ module iw_chest_write
       cur_d.data_index = bin_q.tag.data_index;
       cur_d.win_offset = bin_q.tag.win_offset;
       cur_d.bin_shift = bin_q.tag.bin_shift;
+      cur_d.uncorrected = bin_q.tag.uncorrected;
       cur_d.slot = alloc_slot;
       active_d = 1'b1;
       expect_d = FirstV + 1'b1;
