@@ -62,14 +62,24 @@ CASES = {
     # every interpolation set on a short channel
     "sets": dict(carriers=[0, 1, 2, 3], n_data=4, frames=3, snr_db=None, eps=0.0, ppm=0.0, q=0,
                  interp_set=[0, 1, 2, 3], seed=6),
+    # first frame windowed from a detection with an error e (positive early): r leads by
+    # 24 + e samples, the first k data symbols by 8 + e with tag.uncorrected set, and the rest
+    # are stepped to the place that r's measurement gives; echoes near the end of set 1's range,
+    # and on carrier 1 every data symbol of frame 0 is uncorrected, so its tail jobs run after
+    # frame 1's r has been measured
+    "early": dict(carriers=[0, 1, 2], n_data=4, frames=3, snr_db=None, eps=0.0, ppm=0.0, q=0,
+                  interp_set=1, seed=10, lead={0: (7, 2), 1: (60, 4), 2: (-30, 1)}),
     # every interpolation set on a flat channel, against the noiseless target
     "flat": dict(carriers=[0, 1, 2, 3], n_data=4, frames=3, snr_db=None, eps=0.0, ppm=0.0, q=0,
                  interp_set=[0, 1, 2, 3], seed=9, flat=True),
 }
 
+# every single data symbol of these cases is held to the limit as well
+SYMBOL_LIMIT = {"early"}
+
 # estimation error limits in dB
 LIMITS = {"wrap": -38.0, "basic": -40.0, "full": -30.0, "drift": -38.0, "rfail": -38.0, "restart": -38.0,
-          "refsum": -38.0, "rback": -38.0,
+          "refsum": -38.0, "rback": -38.0, "early": -38.0,
           "sets": [-33.0, -38.0, -40.0, -35.0], "flat": -38.0}
 
 
@@ -186,6 +196,9 @@ def gen(case_name, out_dir):
         step = p.get("ramp", {}).get(c, 0.0)
         stored_data = []
         prev_slip = 0
+        lead_error, lead_count = p.get("lead", {}).get(c, (None, 0))
+        lead_post = 0
+        prev_lead = 0
         for n in range(total_symbols):
             frame, pos = divmod(n, p["n_data"] + 2)
             if restart_at is not None and n == restart_at + 1:
@@ -202,15 +215,27 @@ def gen(case_name, out_dir):
                 frame, pos = divmod(n - frame_base, p["n_data"] + 2)
             kind = KIND_S if pos == 0 else KIND_R if pos == 1 else KIND_D
             m = pos - 2 if kind == KIND_D else 0
+            # whole samples that the window of this symbol starts early, and the uncorrected tag
+            uncorrected = 0
+            lead = lead_post
+            if lead_error is not None and frame == 0:
+                if kind == KIND_R:
+                    lead = 24 + lead_error
+                elif kind == KIND_D and m < lead_count:
+                    lead = 8 + lead_error
+                    uncorrected = 1
+                elif kind == KIND_S:
+                    lead = 0
             # drift and slips, window offset W = slip - drift + 0.5
             if n > 0:
                 drift += p["ppm"] * 1e-6 * SYM_LEN
                 if drift - slip > 0.5:
                     slip += 1
-            distance = SYM_LEN + slip - prev_slip
+            distance = SYM_LEN + slip - prev_slip + prev_lead - lead
             prev_slip = slip
+            prev_lead = lead
             phase += (p["eps"] + p["q"]) * distance / FFT_N
-            win_true = slip - drift + 0.5
+            win_true = slip - drift + 0.5 - lead
             # the tag carries the window offset plus a constant, modulo 256 samples
             win_tag = wrap16(round((win_true + p.get("win_base", 0.0)) * 256))
             first_frame = frame == 0
@@ -232,7 +257,8 @@ def gen(case_name, out_dir):
             for idx, j in enumerate(range(FIRST_V, LAST_V + 1)):
                 events.append((cycle + idx, "B", [c, epoch, kind, frame % 256, m, win_tag, shift_tag,
                                                   int(j == FIRST_V), int(j == LAST_V), j,
-                                                  int(stored_q[idx].real), int(stored_q[idx].imag)]))
+                                                  int(stored_q[idx].real), int(stored_q[idx].imag),
+                                                  uncorrected]))
             end_cycle = cycle + LAST_V - FIRST_V
             cut = restart_at is not None and n == restart_at
             if kind == KIND_D and not cut:
@@ -255,7 +281,12 @@ def gen(case_name, out_dir):
                     grid = 1 + 3 * np.arange(256)
                     pil = np.array([stored_q[u + shift + 4] for u in grid]) * np.conj(ZC[grid])
                     acc = np.sum(pil[1:] * np.conj(pil[:-1]))
-                    expect["ref"].append([c, epoch, int(round(np.angle(acc) / (2 * np.pi) * 65536 * 4 / 3))])
+                    ref_delay = int(round(np.angle(acc) / (2 * np.pi) * 65536 * 4 / 3))
+                    expect["ref"].append([c, epoch, ref_delay])
+                    if lead_error is not None and frame == 0:
+                        # the step after r's correction places the window 16 samples early by
+                        # r's measurement
+                        lead_post = lead - int(round(-16 - ref_delay / 256))
             if kind == KIND_D and not cut:
                 pairs_ok = (m > 0) or (frame not in r_fail)
                 if pairs_ok:
@@ -347,6 +378,7 @@ def check(case_name, out_dir, log):
     carrier_num = {}
     carrier_den = {}
     tail_num = tail_den = 0.0
+    worst_symbol = None
     n_data = expect["n_data"]
     for job in jobs:
         carrier, epoch, frame, m = job["key"]
@@ -379,6 +411,10 @@ def check(case_name, out_dir, log):
         err_den[s] = err_den.get(s, 0.0) + float(np.sum(np.abs(hv) ** 2))
         carrier_num[carrier] = carrier_num.get(carrier, 0.0) + float(np.sum(np.abs(h - hv) ** 2))
         carrier_den[carrier] = carrier_den.get(carrier, 0.0) + float(np.sum(np.abs(hv) ** 2))
+        symbol_db = 10 * math.log10(max(float(np.sum(np.abs(h - hv) ** 2)), 1e-30) /
+                                    float(np.sum(np.abs(hv) ** 2)))
+        if worst_symbol is None or symbol_db > worst_symbol[0]:
+            worst_symbol = (symbol_db, job["key"])
         if m >= n_data - 3:
             tail_num += float(np.sum(np.abs(h - hv) ** 2))
             tail_den += float(np.sum(np.abs(hv) ** 2))
@@ -396,6 +432,14 @@ def check(case_name, out_dir, log):
         print(f"MEASURED chest_{case_name} estimation error carrier {c}: {err_db:.1f} dB (limit {limit:.1f} dB)")
         if not err_db <= limit:
             failures.append(f"estimation error carrier {c} {err_db:.1f} dB above {limit} dB")
+    if worst_symbol is not None:
+        carrier, epoch, frame, m = worst_symbol[1]
+        print(f"MEASURED chest_{case_name} worst symbol estimation error: {worst_symbol[0]:.1f} dB "
+              f"(carrier {carrier}, frame {frame}, data index {m})")
+        if case_name in SYMBOL_LIMIT:
+            if not worst_symbol[0] <= limits:
+                failures.append(f"symbol estimation error {worst_symbol[0]:.1f} dB above {limits} dB "
+                                f"at carrier {carrier}, frame {frame}, data index {m}")
     if tail_den > 0:
         tail_db = 10 * math.log10(max(tail_num, 1e-30) / tail_den)
         print(f"MEASURED chest_{case_name} estimation error last three symbols: {tail_db:.1f} dB")

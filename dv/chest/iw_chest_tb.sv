@@ -40,7 +40,7 @@ module iw_chest_tb;
   // one pending event read ahead from the stimulus file
   string kind;
   longint at;
-  int field[12];
+  int field[13];
   logic have_event;
 
   task automatic read_event();
@@ -50,14 +50,14 @@ module iw_chest_tb;
       $display("FATAL stimulus file ended without an E line");
       $finish;
     end
-    for (int i = 0; i < 12; i++) begin
+    for (int i = 0; i < 13; i++) begin
       field[i] = 0;
     end
     case (kind)
       "B":
       n = $fscanf(
           stim,
-          "%d %d %d %d %d %d %d %d %d %d %d %d\n",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d\n",
           field[0],
           field[1],
           field[2],
@@ -69,7 +69,8 @@ module iw_chest_tb;
           field[8],
           field[9],
           field[10],
-          field[11]
+          field[11],
+          field[12]
       );
       "S": n = $fscanf(stim, "%d %d %d %d %d\n", field[0], field[1], field[2], field[3], field[4]);
       "G": n = $fscanf(stim, "%d %d %d %d\n", field[0], field[1], field[2], field[3]);
@@ -126,6 +127,7 @@ module iw_chest_tb;
             bin.tag.data_index = DataIdxW'(field[4]);
             bin.tag.win_offset = WinOffW'(field[5]);
             bin.tag.bin_shift = BinShiftW'(field[6]);
+            bin.tag.uncorrected = field[12][0];
             bin.tag.first = field[7][0];
             bin.tag.last = field[8][0];
             bin.v = VExtW'(field[9]);
