@@ -15,17 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``make test-top-random`` fails
-     - Two of the five seeds miss on one carrier each, both on the two-ray
-       channel without noise. Seed 186, carrier 1 (set 1, three carriers
-       with aligned starts) reaches -35.79 dB against -38 dB: D0 of the
-       first frame, and D1 when R's measurement arrives after D1's period
-       has started, are windowed before R's correction, about 7 samples
-       early on this channel, so the echo lies outside set 1's range and
-       these symbols weigh heavily in an average over N_D = 4. Seed 6,
-       carrier 2 (5.4 ppm) reaches -36.28 dB against the double-precision
-       receiver's -38.39 dB and its 0.3 dB margin; its cause has not been
-       traced. Tags, order, lost symbols and counters pass for every seed.
    * - ``make synth`` fails
      - Outside CI. On the RTL at the start of this landing, synthesis of the
        full design finished, but its memory check stops the target:
@@ -33,18 +22,35 @@ Failing tests
        clock) are left in flops above the 4,096-bit rule. iw_ddc did not
        change in this landing. The timing step, started by hand on the same
        netlist, had not finished when this landed.
-   * - ``make test-top-random-reduced`` fails
-     - Outside CI. The cut-down cases seed186_three (carrier 1, -35.21 dB)
-       and seed59_restart (carrier 0, -35.24 dB) miss -38 dB for the reason
-       above.
    * - ``make test-top-random-more`` fails
-     - Outside CI. Seeds with an aligned noiseless two-ray carrier miss
-       -38 dB for the reason above, and a noiseless retuned two-ray carrier
-       of seed 144 reaches -36.00 dB with no reference. The seeds were last
-       run before the first R correction was stepped whole and before the
-       smoothed-peak detection.
+     - Outside CI. 19 of the 21 seeds pass. Seed 30, carrier 0 (flat,
+       noiseless, 20.3 ppm, set 1) is 0.32 dB above the double-precision
+       receiver's -39.82 dB, against the 0.3 dB margin, and seed 151,
+       carrier 2 (flat, noiseless, 7.9 ppm, set 3) is 1.47 dB above its
+       -43.00 dB. The estimator without the correction of windows placed
+       before R's correction misses both by the same amounts (0.31 and
+       1.49 dB). Their cause has not been traced.
    * - Target
      - Best figure and reason
+   * - Every data symbol at -38 dB without noise, on the two-ray channel
+     - 8 of the 26 noiseless two-ray carriers without a clock offset in
+       ``make test-top-random`` and ``make test-top-random-more`` have single
+       symbols of frame 0 between -37.90 and -36.54 dB, although their
+       averages meet -38 dB and every flat carrier meets it in every symbol.
+       The checker holds single symbols to the target on the flat channel
+       only, so no test fails. The misses lie on D0 to D2 of frame 0, on
+       symbols windowed after R's correction as often as before it, and both
+       the design and the double-precision receiver improve by 1.5 to 2 dB
+       per frame (``python -m iwmodel.compare`` on the case folders of
+       ``make test-top-random-reduced``), which points at a loop that
+       settles slowly rather than at the window. The double-precision
+       receiver gives -37.37 to -38.30 dB in frame 0 of seed 6. R's
+       measurement is a phase slope that the echo pulls later, so the
+       windows placed from it, and the symbols now interpolated as if placed
+       from it, see the first path earlier than 16 samples. On the set-3
+       carriers 0 and 1 of seed 6 this moved D0 from -38.74 and -38.98 dB to
+       -38.12 and -38.79 dB on average (``make test-top-random``), the level
+       of their D1.
    * - Any carrier under 10 % of a stage's input rate fits one front-end
        filter
      - 8.08 % (``make fe-filters``), after a second design of the
@@ -178,9 +184,14 @@ Weaknesses found and left
      - At 3 dB SNR the centre can come up to 63 samples early, which puts
        R's window 103 samples before its useful part. The integer-offset
        margin model covers leads up to 104 samples. Until R's measurement
-       moves the window, the first data symbols then see the channel up to
-       about 80 samples after the window start, outside the range of
-       interpolation set 1 (0 to 40 samples).
+       moves the window, the first data symbols see the channel up to about
+       80 samples after the window start. The channel estimator turns them
+       to the placement that R measured (channel estimator chapter, Windows
+       placed before R's correction), which ``make test-chest-early`` checks
+       at leads of 15 and 68 samples and a lag of 22. No top-level case
+       places a detection that early. A lead of more than 104 samples lets the
+       previous symbol reach into the window through an echo of 24 samples,
+       which no turn undoes.
    * - Transform drop
      - A dropped data symbol writes no pilots, so its neighbours are
        equalized with entries from eight symbols earlier without a flag, and

@@ -69,14 +69,15 @@ Features and tests
        symbol once and in order per carrier, drop when both buffers are busy
    * - Channel estimation
      - ``make test-chest-basic``, ``full``, ``drift``, ``rfail``,
-       ``restart``, ``sets``, ``refsum``, ``rback``, ``wrap``, ``flat``
-       (each as ``make test-chest-NAME``), ``make formal-chest-write-v0`` to
+       ``restart``, ``sets``, ``refsum``, ``rback``, ``wrap``, ``flat``,
+       ``early`` (each as ``make test-chest-NAME``), ``make formal-chest-write-v0`` to
        ``v3``, ``make formal-chest-jobs-v0`` to ``v3``,
        ``make formal-chest-meas-v0`` and ``v1``
      - pilots, interpolation sets on flat channels, common phase, noise
        variance, reference jobs across restarts, R symbols of two carriers
-       back to back, isolation of the write side, the job queue and the
-       measurement
+       back to back, windows placed before R's correction (early by 15 and
+       68 samples, late by 22, every symbol to -38 dB), isolation of the
+       write side, the job queue and the measurement
    * - MMSE equalizer, reliability, output admission
      - ``make test-eq``, ``make formal-eq-buffer-prove``,
        ``make formal-eq-buffer-prove_full``, ``make formal-eq-buffer-order``
