@@ -346,6 +346,38 @@ then pass three steps, one phase per clock: the pilot symbols m_e and m_l
 with their stamp blocks, the lookups of their Phi, W and stamps, and the
 differences and weights.
 
+Stale estimates
+~~~~~~~~~~~~~~~
+
+The interface chapter defines when the estimate of a data symbol is stale
+(under Output stream). The estimator finds it from the symbols it has written,
+because a symbol dropped at the transform never reaches it.
+
+Every stored symbol carries a gap count of two bits, kept by the measurement
+step with the previous symbol of the carrier. R has count 0. A data symbol
+D_m whose previous stored symbol belongs to the same frame takes the count of
+that symbol, plus one unless that symbol is its predecessor (R for D_0,
+D_(m-1) otherwise). A data symbol without a previous stored symbol in its frame
+has count 1, because the frame's R is missing. The count is stored with
+the symbol's phase and tracked offset. Two symbols of a frame have the same
+count exactly when no symbol between them is missing, because a run of
+missing symbols adds one and the symbols that a job compares are at most
+three positions apart.
+
+During the setup of a data job, pilot phase r is stale when one of the
+following holds, with c the count of D_m:
+
+- the earlier pilot is a data symbol (m_e >= 0) and its stamp does not match
+  or its count differs from c,
+- the earlier pilot is the reference entry and c is not 0,
+- the later pilot is selected (m_e < m and m_l <= N_D - 1) and its stamp does
+  not match or its count differs from c.
+
+A reference entry whose stamp does not match while c is 0 comes from a
+failed check of a written R and is not stale. The job is stale when any of
+its four pilot phases is, and then every RE of the job carries the stale
+bit (re_t.stale), which iw_eq turns into the gap flag of the symbol.
+
 Frequency interpolation
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -448,8 +480,11 @@ The engine compares a job's epoch with the carrier's current epoch when it
 takes the job from the queue and again in the next clock, before the job sets
 any stamp, so a restart in the clock after the pop drops the job. A reference
 job whose carrier restarts while it runs goes on to its end but writes no
-pilot and sends no sum. A reference sum that already waits when its carrier
-restarts is vectored and sends nothing.
+pilot and sends no sum. A reference sum whose carrier restarts while it waits
+or while the CORDIC vectors it is vectored to the end and sends nothing. Its
+from_ref pulse is decided in the clock after the pass, so a pulse of the old
+epoch appears on meas_o at the latest in the clock of the restart and never
+after it, and the sum changes no state of the new epoch.
 
 Memory ports
 ------------

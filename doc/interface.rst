@@ -144,8 +144,24 @@ Symbols of different carriers never interleave inside a symbol.
      - gap
      - set on every transfer of the first symbol of the carrier admitted to
        the output buffer after one or more of its data symbols that precede
-       it were dropped or discarded (see Counters); symbols older than the
-       missing ones leave without it
+       it were dropped or discarded (see Counters), and on every transfer of
+       a symbol whose channel estimate is stale (see below); symbols older
+       than the missing ones leave without it unless their own estimate is
+       stale
+
+The channel estimate of data symbol D_m of a frame is interpolated in time,
+for each pilot phase r = 0 .. 3, from the pilot of symbol m_e, the latest
+symbol not after D_m with m_e mod 4 = r, and, when m_e < m and
+m_e + 4 <= N_D - 1, also from the pilot of symbol m_e + 4. A pilot symbol
+with m_e < 0 is the frame's R. The estimate is stale when, for some pilot
+phase, one of these pilot symbols, or a symbol of the same frame that lies
+between it and D_m in the order R, D_0, ..., D_(N_D - 1), was dropped at the
+transform (fft_drop). A stale estimate sets the gap bit on its own symbol
+only. It does not change the counters, and it does not pass the flag on to
+the next symbol. A failed integer offset check drops no symbol, so the data
+symbols that follow it are not stale. For example, a dropped D_5 makes the
+estimates of D_2, D_3, D_4, D_6, D_7 and D_8 stale, and a dropped R those
+of D_0, D_1 and D_2.
 
 The master follows the AXI4-Stream rules: once m_axis_tvalid_o is asserted,
 tdata, tuser and tlast hold until the transfer completes. m_axis_tvalid_o is low

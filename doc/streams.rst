@@ -125,8 +125,9 @@ Resource elements
 iw_chest delivers re_t. A data symbol leaves as 768 REs in increasing v
 without v = 384, at most one per clock, with tag.first on the first and
 tag.last on the last. Every RE carries the received value y, the channel
-estimate h, the pilot flag and the carrier's noise variance. REs of two
-symbols never interleave.
+estimate h, the pilot flag, the carrier's noise variance and the stale bit,
+which is set on every RE of a symbol whose estimate is stale as the interface
+chapter defines it. REs of two symbols never interleave.
 
 Configuration, restart and epochs
 ---------------------------------
