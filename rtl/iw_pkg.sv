@@ -134,6 +134,7 @@ package iw_pkg;
     tag_t tag;
     logic [VW-1:0] v;
     logic pilot;
+    logic stale;
     cplx_t y;
     cplx_t h;
     logic [NoiseW-1:0] noise_var;

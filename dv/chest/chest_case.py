@@ -59,6 +59,10 @@ CASES = {
     # arriving while carrier 1's r streams
     "rback": dict(carriers=[0, 1], n_data=4, frames=3, snr_db=None, eps=0.005, ppm=0.0, q=2,
                   interp_set=1, seed=8, offsets={0: 200, 1: 1224}, rsearch_delay={0: 600}),
+    # transform drops: carrier 0 loses D5 of frame 1 and D0 of frame 2, carrier 1 loses R of
+    # frame 1, carrier 2 fails its check of frame 1 and carrier 3 runs clean
+    "drop": dict(carriers=[0, 1, 2, 3], n_data=12, frames=3, snr_db=None, eps=0.006, ppm=0.0, q=0,
+                 interp_set=[2, 1, 0, 2], seed=10, drop={0: [21, 30], 1: [15]}, r_fail={2: [1]}),
     # every interpolation set on a short channel
     "sets": dict(carriers=[0, 1, 2, 3], n_data=4, frames=3, snr_db=None, eps=0.0, ppm=0.0, q=0,
                  interp_set=[0, 1, 2, 3], seed=6),
@@ -68,7 +72,7 @@ CASES = {
 }
 
 # estimation error limits in dB
-LIMITS = {"wrap": -38.0, "basic": -40.0, "full": -30.0, "drift": -38.0, "rfail": -38.0, "restart": -38.0,
+LIMITS = {"drop": -38.0, "wrap": -38.0, "basic": -40.0, "full": -30.0, "drift": -38.0, "rfail": -38.0, "restart": -38.0,
           "refsum": -38.0, "rback": -38.0,
           "sets": [-33.0, -38.0, -40.0, -35.0], "flat": -38.0}
 
@@ -138,6 +142,25 @@ def ramp_gain(step, kind, m):
     return 1.0 + step * (min(m, RAMP_KNEE) + 1)
 
 
+def stale_symbols(n_data, dropped):
+    # the interface rule: per pilot phase, the selected pilot symbols and the symbols between
+    # them and D_m, in the order R (-1), D_0 .. D_(N_D-1); dropped holds the lost positions
+    stale = set()
+    for m in range(n_data):
+        if m in dropped:
+            continue
+        for r in range(4):
+            early = m - ((m - r) % 4)
+            chosen = [max(early, -1)]
+            if early < m and early + 4 <= n_data - 1:
+                chosen.append(early + 4)
+            for s in chosen:
+                low, high = min(s, m), max(s, m)
+                if any(k in dropped for k in range(low, high + 1)):
+                    stale.add(m)
+    return stale
+
+
 def noise_model(symbols):
     # entries (epoch, frame, m, win_tag, continual-pilot bins) of the stored data symbols
     k = np.array(CONT_PILOTS) - DC
@@ -184,6 +207,14 @@ def gen(case_name, out_dir):
         restart_at = p.get("restart", {}).get(c)
         r_fail = p.get("r_fail", {}).get(c, [])
         step = p.get("ramp", {}).get(c, 0.0)
+        drops = p.get("drop", {}).get(c, [])
+        dropped_in_frame = {}
+        for d in drops:
+            d_frame, d_pos = divmod(d, p["n_data"] + 2)
+            dropped_in_frame.setdefault(d_frame, set()).add(d_pos - 2)
+        for d_frame, lost in dropped_in_frame.items():
+            for m in stale_symbols(p["n_data"], lost):
+                expect.setdefault("stale", []).append([c, 1, d_frame % 256, m])
         stored_data = []
         prev_slip = 0
         for n in range(total_symbols):
@@ -229,6 +260,8 @@ def gen(case_name, out_dir):
                                                    1j * rng.standard_normal(stored.size))
             stored_q = np.clip(np.round(stored.real), -32768, 32767) + 1j * np.clip(np.round(stored.imag), -32768, 32767)
             cycle = start + n * CLOCKS_PER_SYMBOL
+            if n in drops:
+                continue
             for idx, j in enumerate(range(FIRST_V, LAST_V + 1)):
                 events.append((cycle + idx, "B", [c, epoch, kind, frame % 256, m, win_tag, shift_tag,
                                                   int(j == FIRST_V), int(j == LAST_V), j,
@@ -257,7 +290,7 @@ def gen(case_name, out_dir):
                     acc = np.sum(pil[1:] * np.conj(pil[:-1]))
                     expect["ref"].append([c, epoch, int(round(np.angle(acc) / (2 * np.pi) * 65536 * 4 / 3))])
             if kind == KIND_D and not cut:
-                pairs_ok = (m > 0) or (frame not in r_fail)
+                pairs_ok = ((m > 0) or (frame not in r_fail)) and (n - 1) not in drops
                 if pairs_ok:
                     expect["meas"].append([c, epoch, frame % 256, m,
                                            wrap16(round(p["eps"] * distance / FFT_N * 65536))])
@@ -312,7 +345,7 @@ def check(case_name, out_dir, log):
     # group REs into jobs, check order, tags and count
     jobs = []
     for r in res:
-        cycle, carrier, epoch, frame, m, v, pilot, first, last, yr, yi, hr, hi, noise = r
+        cycle, carrier, epoch, frame, m, v, pilot, first, last, yr, yi, hr, hi, noise, stale = r
         if first:
             jobs.append({"key": (carrier, epoch, frame, m), "re": []})
         if not jobs:
@@ -342,8 +375,24 @@ def check(case_name, out_dir, log):
         if not spans:
             failures.append("no job of the restarted carrier was running at the restart")
 
+    # stale bits: constant over a job, set exactly on the symbols of the interface rule
+    want_stale = {tuple(k) for k in expect.get("stale", [])}
+    stale_jobs = 0
+    for job in jobs:
+        bits = {r[14] for r in job["re"]}
+        want = 1 if job["key"] in want_stale else 0
+        if bits != {want}:
+            failures.append(f"job {job['key']}: stale bits {sorted(bits)} want {want}")
+        stale_jobs += want
+    print(f"MEASURED chest_{case_name} stale symbols: {stale_jobs} "
+          f"(of {len(jobs)} delivered, {len(want_stale)} expected stale)")
+    lost = [k for k in sorted(want_stale) if k not in [j["key"] for j in jobs]]
+    if lost:
+        failures.append(f"symbols expected stale were not delivered: {lost}")
+
     err_num = {}
     err_den = {}
+    stale_num = stale_den = 0.0
     carrier_num = {}
     carrier_den = {}
     tail_num = tail_den = 0.0
@@ -374,6 +423,11 @@ def check(case_name, out_dir, log):
                 break
         h = np.array([complex(r[11], r[12]) for r in rows])
         hv = href[[r[5] for r in rows]]
+        if job["key"] in want_stale:
+            # a stale estimate holds or turns pilots across the lost symbol, so it has no limit
+            stale_num += float(np.sum(np.abs(h - hv) ** 2))
+            stale_den += float(np.sum(np.abs(hv) ** 2))
+            continue
         s = sets[carrier]
         err_num[s] = err_num.get(s, 0.0) + float(np.sum(np.abs(h - hv) ** 2))
         err_den[s] = err_den.get(s, 0.0) + float(np.sum(np.abs(hv) ** 2))
@@ -396,6 +450,9 @@ def check(case_name, out_dir, log):
         print(f"MEASURED chest_{case_name} estimation error carrier {c}: {err_db:.1f} dB (limit {limit:.1f} dB)")
         if not err_db <= limit:
             failures.append(f"estimation error carrier {c} {err_db:.1f} dB above {limit} dB")
+    if stale_den > 0:
+        print(f"MEASURED chest_{case_name} estimation error of stale symbols: "
+              f"{10 * math.log10(max(stale_num, 1e-30) / stale_den):.1f} dB (no limit)")
     if tail_den > 0:
         tail_db = 10 * math.log10(max(tail_num, 1e-30) / tail_den)
         print(f"MEASURED chest_{case_name} estimation error last three symbols: {tail_db:.1f} dB")

@@ -174,9 +174,9 @@ module iw_chest_tb;
 
   always @(posedge clk) begin
     if (rst_n && re.valid) begin
-      $fdisplay(log_file, "RE %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
+      $fdisplay(log_file, "RE %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
                 re.tag.carrier, re.tag.epoch, re.tag.frame, re.tag.data_index, re.v, re.pilot,
-                re.tag.first, re.tag.last, y_re, y_im, h_re, h_im, re.noise_var);
+                re.tag.first, re.tag.last, y_re, y_im, h_re, h_im, re.noise_var, re.stale);
     end
     if (rst_n && meas.valid) begin
       $fdisplay(log_file, "MEAS %0d %0d %0d %0d %0d %0d", cycle, meas.carrier, meas.epoch,

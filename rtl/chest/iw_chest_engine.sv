@@ -81,6 +81,8 @@ module iw_chest_engine
   logic [DataIdxW-1:0] ndata_q;
   logic [NoiseW-1:0] noise_q;
   phase_t phase_n_q;
+  logic [SegW-1:0] seg_n_q;
+  logic job_stale_q;
   logic [2:0] setup_r_q;
   logic [TimeW-1:0] time_q;
 
@@ -117,6 +119,7 @@ module iw_chest_engine
   logic [1:0][2:0] index_group_q;
   logic [BlockW-1:0] index_early_block_q, index_late_block_q;
   logic index_late_in_q;
+  logic index_early_ref_q;
 
   always_ff @(posedge clk_i) begin
     if (setup_index) begin
@@ -129,6 +132,7 @@ module iw_chest_engine
       index_early_block_q <= early_block;
       index_late_block_q <= late_block;
       index_late_in_q <= (delta != 2'd0) && (late_m < (DataIdxW + 2)'(ndata_q));
+      index_early_ref_q <= early_ref;
     end
   end
 
@@ -144,6 +148,7 @@ module iw_chest_engine
   logic look_block_early_q, look_block_late_q;
   meta_t look_meta_q[2];
   logic look_early_ok_q, look_late_ok_q;
+  logic look_early_ref_q, look_late_in_q;
 
   always_ff @(posedge clk_i) begin
     if (setup_look) begin
@@ -155,6 +160,8 @@ module iw_chest_engine
       look_meta_q[1] <= meta_i[1];
       look_early_ok_q <= early_ok;
       look_late_ok_q <= late_ok;
+      look_early_ref_q <= index_early_ref_q;
+      look_late_in_q <= index_late_in_q;
     end
   end
 
@@ -261,6 +268,7 @@ module iw_chest_engine
       ndata_q <= '0;
       noise_q <= '0;
       phase_n_q <= '0;
+      seg_n_q <= '0;
       setup_r_q <= '0;
       time_q <= '0;
     end else begin
@@ -273,6 +281,7 @@ module iw_chest_engine
       end
       if (state_q == StCheck) begin
         phase_n_q <= meta_i[0].phase;
+        seg_n_q   <= meta_i[0].seg;
       end
       setup_r_q <= (state_q == StSetup) ? setup_r_q + 1'b1 : '0;
       time_q <= (state_q == StRun || state_q == StRefRun) ? time_q + 1'b1 : '0;
@@ -305,6 +314,23 @@ module iw_chest_engine
         weight_early_q[look_r_q] <= 3'd0;
         weight_late_q[look_r_q]  <= 3'd0;
       end
+    end
+  end
+
+  // a pilot that is missing or lies across a missing symbol makes the job stale
+  logic early_stale, late_stale;
+
+  assign early_stale = look_early_ref_q ? (seg_n_q != '0) :
+      (!look_early_ok_q || (look_meta_q[0].seg != seg_n_q));
+  assign late_stale = look_late_in_q && (!look_late_ok_q || (look_meta_q[1].seg != seg_n_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_stale_q <= 1'b0;
+    end else if (state_q == StCheck) begin
+      job_stale_q <= 1'b0;
+    end else if (setup_diff && (early_stale || late_stale)) begin
+      job_stale_q <= 1'b1;
     end
   end
 
@@ -751,6 +777,7 @@ module iw_chest_engine
       re_o.tag.last <= out_v_q == VW'(NumActive);
       re_o.v <= out_v_q;
       re_o.pilot <= out_pilot;
+      re_o.stale <= job_stale_q;
       re_o.y <= bin_now;
       re_o.h <= fir_h;
       re_o.noise_var <= noise_q;

@@ -258,7 +258,8 @@ module iw_chest_jobs
       meta_q[done_info.carrier][done_info.frame[0]][(done_info.kind == SymR) ? 4'(MetaRef) :
           {1'b0, done_info.data_index[2:0]}] <= '{
           phase: done_i.phase,
-          win_offset: done_info.win_offset
+          win_offset: done_info.win_offset,
+          seg: done_i.seg
       };
     end
   end
@@ -275,6 +276,8 @@ module iw_chest_jobs
   assign meta_o[1].phase = meta_q[look_carrier_i[LookMetaPhase1]][look_frame_i[1][0]][look_meta_i[1]].phase;
   assign meta_o[1].win_offset =
       meta_q[look_carrier_i[LookMetaWin1]][look_frame_i[1][0]][look_meta_i[1]].win_offset;
+  assign meta_o[0].seg = meta_q[look_carrier_i[LookMetaPhase0]][look_frame_i[0][0]][look_meta_i[0]].seg;
+  assign meta_o[1].seg = meta_q[look_carrier_i[LookMetaPhase1]][look_frame_i[1][0]][look_meta_i[1]].seg;
   assign slot_valid_o = slot_valid_q[look_carrier_i[LookSlot]][look_slot_i];
 
   `IW_ASSERT(queue_no_overflow_a, !((data_push || ref_from_pending) && full))

@@ -42,6 +42,7 @@ module iw_chest_meas
     logic signed [WinOffW-1:0] track;
     phase_t phase;
     logic [EnergyW-1:0] energy;
+    logic [SegW-1:0] seg;
   } prev_t;
 
   prev_t prev_q[NumCarriers];
@@ -658,6 +659,25 @@ module iw_chest_meas
     end
   end
 
+  // gap count: one more after each run of missing symbols in the frame
+  logic prev_in_frame;
+  logic prev_adjacent;
+  logic [SegW-1:0] seg_now;
+
+  assign prev_in_frame = done_prev.valid && (done_prev.frame == done_info_q.frame);
+  assign prev_adjacent = (done_info_q.data_index == '0) ? done_prev.is_ref :
+      (!done_prev.is_ref && (done_prev.data_index == done_info_q.data_index - 1'b1));
+
+  always_comb begin
+    if (done_info_q.kind != SymD) begin
+      seg_now = '0;
+    end else if (prev_in_frame) begin
+      seg_now = done_prev.seg + SegW'(!prev_adjacent);
+    end else begin
+      seg_now = SegW'(1);
+    end
+  end
+
   logic finish;
   logic noise_update;
   logic signed [NoiseW+2:0] noise_step;
@@ -694,6 +714,7 @@ module iw_chest_meas
         prev_q[done_info_q.carrier].track <= track_now;
         prev_q[done_info_q.carrier].phase <= phase_now;
         prev_q[done_info_q.carrier].energy <= energy_q;
+        prev_q[done_info_q.carrier].seg <= seg_now;
       end
       if (noise_update) begin
         noise_fresh_q[done_info_q.carrier] <= 1'b0;
@@ -735,6 +756,7 @@ module iw_chest_meas
       done_o.info <= done_info_q;
       done_o.info.win_offset <= track_now;
       done_o.phase <= phase_now;
+      done_o.seg <= seg_now;
       meas_o <= '0;
       if (finish && measured) begin
         meas_o.valid <= 1'b1;

@@ -18,6 +18,7 @@ package iw_chest_pkg;
   localparam int unsigned CordicW = 34;
   localparam int unsigned EnergyW = 38;
   localparam int unsigned RefSumW = 42;
+  localparam int unsigned SegW = 2;
 
   // copies of the job setup lookup carrier
   localparam int unsigned LookMetaPhase0 = 0;
@@ -51,11 +52,12 @@ package iw_chest_pkg;
     sym_info_t info;
   } sym_evt_t;
 
-  // symbol written and measured
+  // symbol written and measured, with its gap count in the frame
   typedef struct packed {
     logic valid;
     sym_info_t info;
     phase_t phase;
+    logic [SegW-1:0] seg;
   } sym_done_t;
 
   // continual pilot bin
@@ -98,6 +100,7 @@ package iw_chest_pkg;
   typedef struct packed {
     phase_t phase;
     logic signed [WinOffW-1:0] win_offset;
+    logic [SegW-1:0] seg;
   } meta_t;
 
   // reference slope sum handed to the measurement

@@ -43,7 +43,7 @@ module iw_eq
   assign admit = first && epoch_ok && space;
   assign refuse = first && epoch_ok && !space;
   assign keep = re_i.valid && (first ? admit : job_keep_q);
-  assign desc_gap = gap_q[carrier] || gap_set_i[carrier];
+  assign desc_gap = gap_q[carrier] || gap_set_i[carrier] || re_i.stale;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
