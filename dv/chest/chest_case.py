@@ -63,6 +63,11 @@ CASES = {
     # frame 1, carrier 2 fails its check of frame 1 and carrier 3 runs clean
     "drop": dict(carriers=[0, 1, 2, 3], n_data=12, frames=3, snr_db=None, eps=0.006, ppm=0.0, q=0,
                  interp_set=[2, 1, 0, 2], seed=10, drop={0: [21, 30], 1: [15]}, r_fail={2: [1]}),
+    # restart of carrier 0 in each clock from the arrival of a reference sum at the measurement
+    # step to three clocks after its from_ref pulse; each trial is S R D0 .. D3 S R, and the
+    # restart follows the second R's sum by the trial's offset
+    "cordic": dict(carriers=[0], n_data=4, frames=2, snr_db=None, eps=0.0, ppm=0.0, q=0,
+                   interp_set=1, seed=11, cordic=True, offsets=list(range(0, 40))),
     # every interpolation set on a short channel
     "sets": dict(carriers=[0, 1, 2, 3], n_data=4, frames=3, snr_db=None, eps=0.0, ppm=0.0, q=0,
                  interp_set=[0, 1, 2, 3], seed=6),
@@ -72,7 +77,7 @@ CASES = {
 }
 
 # estimation error limits in dB
-LIMITS = {"drop": -38.0, "wrap": -38.0, "basic": -40.0, "full": -30.0, "drift": -38.0, "rfail": -38.0, "restart": -38.0,
+LIMITS = {"cordic": -38.0, "drop": -38.0, "wrap": -38.0, "basic": -40.0, "full": -30.0, "drift": -38.0, "rfail": -38.0, "restart": -38.0,
           "refsum": -38.0, "rback": -38.0,
           "sets": [-33.0, -38.0, -40.0, -35.0], "flat": -38.0}
 
@@ -176,8 +181,113 @@ def noise_model(symbols):
     return average
 
 
+def gen_cordic(case_name, out_dir):
+    # trials of S R D0 .. D3 S R, nine symbol periods apart, with the first path alternating
+    # between 16 and 22 samples so that the reference delays of two trials differ
+    p = CASES[case_name]
+    rng = np.random.default_rng(p["seed"])
+    events = [(5, "G", [0, 1, p["n_data"], p["interp_set"]]), (8, "X", [0, 1])]
+    truth = {}
+    expect = {"jobs": [], "meas": [], "ref": [], "noise": {0: 0.0}, "noise_model": {},
+              "n_data": p["n_data"], "trials": []}
+    base = 200
+    h0 = channel(rng, 0)
+    for k, offset in enumerate(p["offsets"]):
+        epoch = 1 + k % 15
+        h = h0 * np.exp(-2j * np.pi * K * 6.0 * (k % 2) / FFT_N)
+        phase = rng.random()
+        start = base + k * 9 * CLOCKS_PER_SYMBOL
+        trial = {"epoch": epoch, "offset": offset, "ref": []}
+        for n in range(8):
+            # frames 2k and 2k + 1 keep the trials apart where epochs repeat
+            frame, pos = divmod(n, 6)
+            frame += 2 * k
+            kind = KIND_S if pos == 0 else KIND_R if pos == 1 else KIND_D
+            m = pos - 2 if kind == KIND_D else 0
+            x = symbol_values(rng, kind, m)
+            h_sym = BIN_SCALE * h * np.exp(2j * np.pi * phase) * np.exp(2j * np.pi * K * 0.5 / FFT_N)
+            stored = np.zeros(LAST_V - FIRST_V + 1, complex)
+            stored[4:4 + NUM_V] = h_sym * x
+            stored_q = np.round(stored.real) + 1j * np.round(stored.imag)
+            cycle = start + n * CLOCKS_PER_SYMBOL
+            for idx, j in enumerate(range(FIRST_V, LAST_V + 1)):
+                events.append((cycle + idx, "B", [0, epoch, kind, frame, m, 128, 0,
+                                                  int(j == FIRST_V), int(j == LAST_V), j,
+                                                  int(stored_q[idx].real), int(stored_q[idx].imag)]))
+            end_cycle = cycle + LAST_V - FIRST_V
+            if kind == KIND_D:
+                truth[f"0/{epoch}/{frame}/{m}"] = {
+                    "h": [list(np.round(h_sym.real, 3)), list(np.round(h_sym.imag, 3))],
+                    "y": [[int(a) for a in stored_q.real[4:4 + NUM_V]],
+                          [int(a) for a in stored_q.imag[4:4 + NUM_V]]],
+                    "pilot": [int(b) for b in pilot_mask(m)],
+                }
+                expect["meas"].append([0, epoch, frame, m, 0])
+                if m < 3:
+                    expect["jobs"].append([0, epoch, frame, m])
+            if kind == KIND_R:
+                events.append((end_cycle + 6, "S", [0, epoch, frame, 1, 0]))
+                grid = 1 + 3 * np.arange(256)
+                pil = np.array([stored_q[u + 4] for u in grid]) * np.conj(ZC[grid])
+                acc = np.sum(pil[1:] * np.conj(pil[:-1]))
+                trial["ref"].append(int(round(np.angle(acc) / (2 * np.pi) * 65536 * 4 / 3)))
+                if frame == 2 * k + 1:
+                    # arm the restart once this r has been written, after the first r's sum
+                    events.append((end_cycle + 1, "Y", [0, 1 + (k + 1) % 15, offset]))
+        expect["trials"].append(trial)
+    events.sort(key=lambda e: (e[0], "GXYBS".index(e[1])))
+    last = max(e[0] for e in events)
+    with open(os.path.join(out_dir, "stim.txt"), "w", encoding="utf-8") as handle:
+        for cycle, kind, fields in events:
+            handle.write(f"{kind} {cycle} " + " ".join(str(int(f)) for f in fields) + "\n")
+        handle.write(f"E {last + 30000}\n")
+    with open(os.path.join(out_dir, "truth.json"), "w", encoding="utf-8") as handle:
+        json.dump({"truth": truth, "expect": expect, "case": case_name, "sets": [p["interp_set"]] * 4,
+                   "restart": {}}, handle)
+
+
+def check_cordic(expect, meas, restarts, failures):
+    # nothing of an epoch leaves after the restart that ends it, and every from_ref pulse carries
+    # its own r's delay; the second r of a trial may or may not send before the restart
+    ref_meas = [x for x in meas if x[3] == 1]
+    sent = 0
+    for k, trial in enumerate(expect["trials"]):
+        epoch = trial["epoch"]
+        if k < len(restarts):
+            # a restart line carries the cycle of the falling edge that drives it and an output
+            # line the cycle of the rising edge that ends the clock, so the restart clock ends at
+            # the next one
+            cut = restarts[k][0] + 1
+        else:
+            failures.append(f"trial {k}: no restart recorded")
+            continue
+        begin = restarts[k - 1][0] if k > 0 else 0
+        mine = [x for x in ref_meas if x[2] == epoch and begin < x[0] <= cut + 40000]
+        late = [x for x in mine if x[0] > cut]
+        if late:
+            failures.append(f"trial {k} offset {trial['offset']}: from_ref pulse of epoch {epoch} "
+                            f"at {late[0][0]}, after the restart at {cut}")
+        early = [x for x in mine if x[0] <= cut]
+        if not 1 <= len(early) <= 2:
+            failures.append(f"trial {k}: {len(early)} from_ref pulses of epoch {epoch}")
+            continue
+        for got, want in zip(early, trial["ref"]):
+            if abs(got[5] - want) > 16:
+                failures.append(f"trial {k} offset {trial['offset']}: reference delay {got[5]}, "
+                                f"want {want}")
+        sent += len(early) - 1
+        print(f"MEASURED chest_cordic trial {k} restart {trial['offset']} clocks after the sum: "
+              f"second reference pulse {'sent' if len(early) == 2 else 'not sent'}")
+    print(f"MEASURED chest_cordic second reference pulses sent before the restart: {sent} of "
+          f"{len(expect['trials'])}")
+
+
 def gen(case_name, out_dir):
     p = CASES[case_name]
+    if p.get("cordic"):
+        os.makedirs(out_dir, exist_ok=True)
+        gen_cordic(case_name, out_dir)
+        return
     rng = np.random.default_rng(p["seed"])
     os.makedirs(out_dir, exist_ok=True)
     events = []
@@ -325,7 +435,7 @@ def check(case_name, out_dir, log):
         data = json.load(handle)
     truth, expect, sets = data["truth"], data["expect"], data["sets"]
     failures = []
-    res, meas, ends = [], [], []
+    res, meas, ends, restarts = [], [], [], []
     with open(log, encoding="utf-8") as handle:
         for line in handle:
             parts = line.split()
@@ -337,6 +447,8 @@ def check(case_name, out_dir, log):
                 meas.append([int(x) for x in parts[1:]])
             elif parts[0] == "END":
                 ends.append([int(x) for x in parts[1:]])
+            elif parts[0] == "RESTART":
+                restarts.append([int(x) for x in parts[1:]])
             elif parts[0] in ("ERROR", "FATAL") or "%Error" in line or "Assertion failed" in line:
                 failures.append("testbench: " + line.strip())
     if not ends:
@@ -494,6 +606,10 @@ def check(case_name, out_dir, log):
         if worst_delay > (40 if phase_limit > 40 else 8):
             failures.append(f"delay change {worst_delay} too large")
     want_ref = expect["ref"]
+    if "trials" in expect:
+        check_cordic(expect, meas, [r for r in restarts if r[3] == 0 and r[0] > 100], failures)
+        ref_meas = []
+        want_ref = []
     if data["restart"]:
         # a reference sum of a restarted carrier's old epoch may be cut by the restart
         restarted = [int(k) for k in data["restart"]]

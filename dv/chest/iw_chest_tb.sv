@@ -74,6 +74,7 @@ module iw_chest_tb;
       "S": n = $fscanf(stim, "%d %d %d %d %d\n", field[0], field[1], field[2], field[3], field[4]);
       "G": n = $fscanf(stim, "%d %d %d %d\n", field[0], field[1], field[2], field[3]);
       "X": n = $fscanf(stim, "%d %d\n", field[0], field[1]);
+      "Y": n = $fscanf(stim, "%d %d %d\n", field[0], field[1], field[2]);
       "E": begin
         end_cycle = at;
         n = 0;
@@ -108,6 +109,18 @@ module iw_chest_tb;
     rst_n = 1'b1;
   end
 
+  // a restart armed by a Y line follows the next reference sum of its carrier into the
+  // measurement step by a number of clocks
+  logic relative_armed = 1'b0;
+  logic relative_seen = 1'b0;
+  int relative_carrier;
+  int relative_epoch;
+  int relative_wait;
+
+  task automatic log_restart(input int carrier, input int new_epoch);
+    $fdisplay(log_file, "RESTART %0d %0d %0d %0d", cycle, carrier, new_epoch, 0);
+  endtask
+
   // drive on the falling edge
   always @(negedge clk) begin
     if (rst_n) begin
@@ -115,6 +128,21 @@ module iw_chest_tb;
       bin = '0;
       rsearch = '0;
       restart = '0;
+      if (relative_armed && !relative_seen && dut.ref_sum.valid &&
+          (int'(dut.ref_sum.carrier) == relative_carrier)) begin
+        relative_seen = 1'b1;
+      end
+      if (relative_seen) begin
+        if (relative_wait == 0) begin
+          restart[relative_carrier] = 1'b1;
+          epoch[relative_carrier] = epoch_t'(relative_epoch);
+          log_restart(relative_carrier, relative_epoch);
+          relative_armed = 1'b0;
+          relative_seen = 1'b0;
+        end else begin
+          relative_wait--;
+        end
+      end
       while (have_event && kind != "E" && at <= cycle) begin
         case (kind)
           "B": begin
@@ -148,6 +176,14 @@ module iw_chest_tb;
           "X": begin
             restart[field[0]] = 1'b1;
             epoch[field[0]]   = epoch_t'(field[1]);
+            log_restart(field[0], field[1]);
+          end
+          "Y": begin
+            relative_armed = 1'b1;
+            relative_seen = 1'b0;
+            relative_carrier = field[0];
+            relative_epoch = field[1];
+            relative_wait = field[2];
           end
           default: ;
         endcase
