@@ -215,6 +215,25 @@ full size the done event of the next symbol comes more than 700 clocks after
 the start, and restarts are 4,608 clocks apart with 4-bit epochs, against
 three finish states.
 
+iw_chest_meas states these margins itself, so that the proof and the
+simulations fail when a change of parameters brings either order back.
+done_after_measurement_p says that no done event arrives while the
+measurement states of an earlier one run, up to the last finish state, which
+is the margin of the symbol length. one_restart_in_measurement_p says that
+the carrier of a done event restarts at most once from that event to the end
+of its finish states, which is the margin of the restart spacing, and one
+restart already changes an epoch of any width. Both are also concurrent
+assertions (done_after_measurement_a, one_restart_in_measurement_a). At
+elaboration the unit checks the same margins against its parameters: a
+measurement lasts at most MulSteps + 3 + (FifoDepth + 4) (2 CordicIter + 2)
+clocks (283 at full size, 43 with one iteration), which must be shorter than
+the 777 bins of a symbol and than the restart spacing of ClocksPerSymbol,
+and 2^EpochW must exceed the one restart allowed in a measurement. In the
+reduced proof both properties hold to depth 24 with MinSymbol 16 and
+RestartSpacing 32. The harness's symbol of 16 clocks is shorter than the
+bound of 43, so there the properties themselves, not the elaboration check,
+guard the order.
+
 The engine harness (formal-chest-engine-v<n>) holds two copies of
 iw_chest_engine. Copy b differs in the data of the victim: the data index,
 window offset and bin shift of its jobs, its interpolation set, symbol count

@@ -69,14 +69,17 @@ Features and tests
        symbol once and in order per carrier, drop when both buffers are busy
    * - Channel estimation
      - ``make test-chest-basic``, ``full``, ``drift``, ``rfail``,
-       ``restart``, ``sets``, ``refsum``, ``rback``, ``wrap``, ``flat``
-       (each as ``make test-chest-NAME``), ``make formal-chest-write-v0`` to
-       ``v3``, ``make formal-chest-jobs-v0`` to ``v3``,
-       ``make formal-chest-meas-v0`` and ``v1``
+       ``restart``, ``sets``, ``refsum``, ``rback``, ``wrap``, ``flat``,
+       ``drop``, ``cordic`` (each as ``make test-chest-NAME``),
+       ``make formal-chest-write-v0`` to ``v3``, ``make formal-chest-jobs-v0``
+       to ``v3``, ``make formal-chest-meas-v0`` and ``v1``,
+       ``make formal-chest-engine-v0`` and ``v1``
      - pilots, interpolation sets on flat channels, common phase, noise
        variance, reference jobs across restarts, R symbols of two carriers
-       back to back, isolation of the write side, the job queue and the
-       measurement
+       back to back, stale bits after lost data symbols and a lost R, a
+       restart in every clock of a reference sum's CORDIC pass, isolation of
+       the write side, the job queue, the measurement and the engine, the
+       measurement's restart margins
    * - MMSE equalizer, reliability, output admission
      - ``make test-eq``, ``make formal-eq-buffer-prove``,
        ``make formal-eq-buffer-prove_full``, ``make formal-eq-buffer-order``
@@ -108,9 +111,12 @@ Features and tests
        ±50 ppm without a lost symbol or loss of lock
    * - Flow control and errors
      - ``make test-top-random-stall``, ``make test-top-overflow``,
-       ``make test-top-restart``, ``make test-top-retune``
+       ``make test-top-restart``, ``make test-top-retune``,
+       ``make test-top-fft-drop``
      - stalls within and beyond the specified pattern, drops counted and
-       flagged, restarts and retunes of one carrier under traffic
+       flagged, restarts and retunes of one carrier under traffic, a
+       transform drop forced by holding the transform input, with its
+       counters and the gap flags of the stale symbols
    * - Reset
      - ``make test-top-reset``, ``make test-csr``
      - reset in mid-traffic, an APB access in the first clock after reset

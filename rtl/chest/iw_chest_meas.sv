@@ -782,6 +782,52 @@ module iw_chest_meas
     end
   end
 
+  // restart margins. A restart of the pending carrier clears the pending flag while the
+  // measurement states go on, so they rely on the next done event coming after them (symbol
+  // length) and on at most one restart of the carrier meanwhile (restart spacing), which a
+  // one-bit epoch already tells apart (epoch width). A measurement lasts at most the pilot
+  // products, a full rotation queue, a reference pass and its own three passes.
+  localparam int unsigned PassClocks = 2 * CordicIter + 2;
+  localparam int unsigned MeasureClocks = MulSteps + 3 + (FifoDepth + 4) * PassClocks;
+  localparam int unsigned RestartsInMeasure = 1;
+
+  if (MeasureClocks >= NumBinsOut) begin : g_symbol_margin
+    $error("a measurement of %0d clocks outlasts a symbol of %0d bins", MeasureClocks, NumBinsOut);
+  end
+  if (MeasureClocks >= ClocksPerSymbol) begin : g_restart_margin
+    $error("a measurement of %0d clocks outlasts the restart spacing of %0d clocks", MeasureClocks,
+           ClocksPerSymbol);
+  end
+  if ((2 ** EpochW) <= RestartsInMeasure) begin : g_epoch_margin
+    $error("a %0d-bit epoch returns within %0d restarts", EpochW, RestartsInMeasure);
+  end
+
+  logic measuring;
+  logic measure_window;
+  logic measure_restarted_q;
+
+  assign measuring = (state_q == StVectorUpper) || (state_q == StVectorLower) ||
+                     (state_q == StVectorSum) || (state_q == StFinish) || (state_q == StFinish2) ||
+                     (state_q == StFinish3);
+  assign measure_window = done_pending_q || measuring;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      measure_restarted_q <= 1'b0;
+    end else if (done_live || !measure_window) begin
+      measure_restarted_q <= 1'b0;
+    end else if (restart_i[done_info_q.carrier]) begin
+      measure_restarted_q <= 1'b1;
+    end
+  end
+
+  `IW_ASSERT(done_after_measurement_a, !(done_live && measuring && (state_q != StFinish3)))
+  `IW_ASSERT(one_restart_in_measurement_a,
+             !(measure_window && measure_restarted_q && restart_i[done_info_q.carrier]))
+  `IW_PROVE(done_after_measurement_p, !(done_live && measuring && (state_q != StFinish3)))
+  `IW_PROVE(one_restart_in_measurement_p,
+            !(measure_window && measure_restarted_q && restart_i[done_info_q.carrier]))
+
   `IW_ASSERT(cordic_start_idle_a, !cordic_start || !cordic_busy)
   `IW_ASSERT(noise_not_negative_a,
              !noise_update || noise_fresh_q[done_info_q.carrier] || !noise_next[NoiseW+2])
