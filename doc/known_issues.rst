@@ -181,12 +181,14 @@ Weaknesses found and left
        moves the window, the first data symbols then see the channel up to
        about 80 samples after the window start, outside the range of
        interpolation set 1 (0 to 40 samples).
-   * - Transform drop
-     - A dropped data symbol writes no pilots, so its neighbours are
-       equalized with entries from eight symbols earlier without a flag, and
-       a dropped R raises no gap flag. A transform drop cannot occur at the
-       specified load. A drop behind eight or more older symbols in flight
-       keeps its gap flag at the eighth place.
+   * - Transform drop behind eight symbols in flight
+     - A transform drop cannot occur at the specified load. A drop behind
+       eight or more older symbols in flight keeps its gap flag at the
+       eighth place, so the flag then lands on an older symbol. At the top
+       level only a dropped data symbol is forced
+       (``make test-top-fft-drop``). A dropped R is checked in the chest
+       unit only (``make test-chest-drop``), and what iw_sync does without
+       R's bins has not been checked.
    * - Disable at the top level
      - The rule that a disabled carrier raises no configuration error is
        checked in ``make test-csr`` only. ``make test-top-cfg-err`` has no
@@ -196,21 +198,6 @@ Weaknesses found and left
        derotator pipeline (about 20 clocks) at the restart has not left the
        framer by the interface chapter's definition, so it is not counted in
        CNT_DISCARD.
-   * - Reference sum in the CORDIC at a restart
-     - The restart rule covers a reference sum that waits for the CORDIC
-       but not one that is already being vectored when its carrier
-       restarts. What happens to such a sum has not been checked.
-   * - Measurement restart while a done event is pending
-     - A restart of the pending carrier clears its pending flag while the
-       finish states of iw_chest_meas keep running. At reduced size the
-       proof found a done event in that window taking the wrong carrier's
-       noise (a one-clock symbol, and four restarts in four clocks wrapping
-       a 2-bit epoch). At full size symbols are 777 clocks long, restarts
-       4,608 clocks apart and epochs 4 bits wide, so it cannot happen, but
-       no assertion of the unit states these margins.
-   * - Restart in the clock after a job is taken
-     - Covered by reading the code only. ``make test-chest-refsum`` restarts
-       a carrier while its reference job runs.
    * - Margin at ±50 ppm
      - Set 1 is 0.79 to 0.85 dB above the receiver with exact timing
        (``make test-top-sco-floor``), 0.15 dB inside the 1 dB margin. The

@@ -70,14 +70,15 @@ Features and tests
    * - Channel estimation
      - ``make test-chest-basic``, ``full``, ``drift``, ``rfail``,
        ``restart``, ``sets``, ``refsum``, ``rback``, ``wrap``, ``flat``,
-       ``drop``, ``cordic`` (each as ``make test-chest-NAME``),
+       ``drop``, ``cordic``, ``popclock`` (each as ``make test-chest-NAME``),
        ``make formal-chest-write-v0`` to ``v3``, ``make formal-chest-jobs-v0``
        to ``v3``, ``make formal-chest-meas-v0`` and ``v1``,
        ``make formal-chest-engine-v0`` and ``v1``
      - pilots, interpolation sets on flat channels, common phase, noise
        variance, reference jobs across restarts, R symbols of two carriers
        back to back, stale bits after lost data symbols and a lost R, a
-       restart in every clock of a reference sum's CORDIC pass, isolation of
+       restart in every clock of a reference sum's CORDIC pass and in the
+       first four clocks of a reference job, isolation of
        the write side, the job queue, the measurement and the engine, the
        measurement's restart margins
    * - MMSE equalizer, reliability, output admission

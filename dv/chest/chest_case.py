@@ -68,6 +68,12 @@ CASES = {
     # restart follows the second R's sum by the trial's offset
     "cordic": dict(carriers=[0], n_data=4, frames=2, snr_db=None, eps=0.0, ppm=0.0, q=0,
                    interp_set=1, seed=11, cordic=True, offsets=list(range(0, 40))),
+    # restart of carrier 0 in the clock in which the engine takes a reference job and in the
+    # three clocks after it; each trial is S R(failed) D0 .. D3 S R, the restart cuts the second
+    # r's reference job, and the next trial numbers its first frame as that r's, so that a stamp
+    # of the cut job would match its failed r
+    "popclock": dict(carriers=[0], n_data=4, frames=2, snr_db=None, eps=0.0, ppm=0.0, q=0,
+                     interp_set=1, seed=13, cordic=True, popclock=True, offsets=[0, 1, 2, 3]),
     # every interpolation set on a short channel
     "sets": dict(carriers=[0, 1, 2, 3], n_data=4, frames=3, snr_db=None, eps=0.0, ppm=0.0, q=0,
                  interp_set=[0, 1, 2, 3], seed=6),
@@ -77,7 +83,7 @@ CASES = {
 }
 
 # estimation error limits in dB
-LIMITS = {"cordic": -38.0, "drop": -38.0, "wrap": -38.0, "basic": -40.0, "full": -30.0, "drift": -38.0, "rfail": -38.0, "restart": -38.0,
+LIMITS = {"popclock": -38.0, "cordic": -38.0, "drop": -38.0, "wrap": -38.0, "basic": -40.0, "full": -30.0, "drift": -38.0, "rfail": -38.0, "restart": -38.0,
           "refsum": -38.0, "rback": -38.0,
           "sets": [-33.0, -38.0, -40.0, -35.0], "flat": -38.0}
 
@@ -189,7 +195,8 @@ def gen_cordic(case_name, out_dir):
     events = [(5, "G", [0, 1, p["n_data"], p["interp_set"]]), (8, "X", [0, 1])]
     truth = {}
     expect = {"jobs": [], "meas": [], "ref": [], "noise": {0: 0.0}, "noise_model": {},
-              "n_data": p["n_data"], "trials": []}
+              "n_data": p["n_data"], "trials": [], "popclock": p.get("popclock", False),
+              "case": case_name}
     base = 200
     h0 = channel(rng, 0)
     for k, offset in enumerate(p["offsets"]):
@@ -198,10 +205,12 @@ def gen_cordic(case_name, out_dir):
         phase = rng.random()
         start = base + k * 9 * CLOCKS_PER_SYMBOL
         trial = {"epoch": epoch, "offset": offset, "ref": []}
+        popclock = p.get("popclock", False)
         for n in range(8):
-            # frames 2k and 2k + 1 keep the trials apart where epochs repeat
+            # frames 2k and 2k + 1 keep the trials apart where epochs repeat, and in the popclock
+            # trials frames k + 1 and k + 2 make the cut job's frame the next trial's first
             frame, pos = divmod(n, 6)
-            frame += 2 * k
+            frame += (k + 1) if popclock else 2 * k
             kind = KIND_S if pos == 0 else KIND_R if pos == 1 else KIND_D
             m = pos - 2 if kind == KIND_D else 0
             x = symbol_values(rng, kind, m)
@@ -215,6 +224,7 @@ def gen_cordic(case_name, out_dir):
                                                   int(j == FIRST_V), int(j == LAST_V), j,
                                                   int(stored_q[idx].real), int(stored_q[idx].imag)]))
             end_cycle = cycle + LAST_V - FIRST_V
+            passed = not (popclock and frame == k + 1)
             if kind == KIND_D:
                 truth[f"0/{epoch}/{frame}/{m}"] = {
                     "h": [list(np.round(h_sym.real, 3)), list(np.round(h_sym.imag, 3))],
@@ -222,18 +232,21 @@ def gen_cordic(case_name, out_dir):
                           [int(a) for a in stored_q.imag[4:4 + NUM_V]]],
                     "pilot": [int(b) for b in pilot_mask(m)],
                 }
-                expect["meas"].append([0, epoch, frame, m, 0])
+                if m > 0 or passed:
+                    expect["meas"].append([0, epoch, frame, m, 0])
                 if m < 3:
                     expect["jobs"].append([0, epoch, frame, m])
             if kind == KIND_R:
-                events.append((end_cycle + 6, "S", [0, epoch, frame, 1, 0]))
+                events.append((end_cycle + 6, "S", [0, epoch, frame, int(passed), 0]))
                 grid = 1 + 3 * np.arange(256)
                 pil = np.array([stored_q[u + 4] for u in grid]) * np.conj(ZC[grid])
                 acc = np.sum(pil[1:] * np.conj(pil[:-1]))
-                trial["ref"].append(int(round(np.angle(acc) / (2 * np.pi) * 65536 * 4 / 3)))
-                if frame == 2 * k + 1:
-                    # arm the restart once this r has been written, after the first r's sum
-                    events.append((end_cycle + 1, "Y", [0, 1 + (k + 1) % 15, offset]))
+                if passed:
+                    trial["ref"].append(int(round(np.angle(acc) / (2 * np.pi) * 65536 * 4 / 3)))
+                if pos == 1 and n == 7:
+                    # arm the restart once the trial's second r has been written
+                    events.append((end_cycle + 1, "Y", [0, 1 + (k + 1) % 15, offset,
+                                                        int(popclock)]))
         expect["trials"].append(trial)
     events.sort(key=lambda e: (e[0], "GXYBS".index(e[1])))
     last = max(e[0] for e in events)
@@ -268,17 +281,17 @@ def check_cordic(expect, meas, restarts, failures):
             failures.append(f"trial {k} offset {trial['offset']}: from_ref pulse of epoch {epoch} "
                             f"at {late[0][0]}, after the restart at {cut}")
         early = [x for x in mine if x[0] <= cut]
-        if not 1 <= len(early) <= 2:
+        if not len(trial["ref"]) - 1 <= len(early) <= len(trial["ref"]) - int(expect["popclock"]):
             failures.append(f"trial {k}: {len(early)} from_ref pulses of epoch {epoch}")
             continue
         for got, want in zip(early, trial["ref"]):
             if abs(got[5] - want) > 16:
                 failures.append(f"trial {k} offset {trial['offset']}: reference delay {got[5]}, "
                                 f"want {want}")
-        sent += len(early) - 1
-        print(f"MEASURED chest_cordic trial {k} restart {trial['offset']} clocks after the sum: "
-              f"second reference pulse {'sent' if len(early) == 2 else 'not sent'}")
-    print(f"MEASURED chest_cordic second reference pulses sent before the restart: {sent} of "
+        sent += len(early) - len(trial["ref"]) + 1
+        print(f"MEASURED chest_{expect['case']} trial {k} restart {trial['offset']} clocks after its "
+              f"trigger: last reference pulse {'sent' if len(early) == len(trial['ref']) else 'not sent'}")
+    print(f"MEASURED chest_{expect['case']} last reference pulses sent before the restart: {sent} of "
           f"{len(expect['trials'])}")
 
 

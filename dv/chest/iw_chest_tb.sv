@@ -74,7 +74,7 @@ module iw_chest_tb;
       "S": n = $fscanf(stim, "%d %d %d %d %d\n", field[0], field[1], field[2], field[3], field[4]);
       "G": n = $fscanf(stim, "%d %d %d %d\n", field[0], field[1], field[2], field[3]);
       "X": n = $fscanf(stim, "%d %d\n", field[0], field[1]);
-      "Y": n = $fscanf(stim, "%d %d %d\n", field[0], field[1], field[2]);
+      "Y": n = $fscanf(stim, "%d %d %d %d\n", field[0], field[1], field[2], field[3]);
       "E": begin
         end_cycle = at;
         n = 0;
@@ -109,13 +109,20 @@ module iw_chest_tb;
     rst_n = 1'b1;
   end
 
-  // a restart armed by a Y line follows the next reference sum of its carrier into the
-  // measurement step by a number of clocks
+  // a restart armed by a Y line follows, by a number of clocks, the next reference sum of its
+  // carrier into the measurement step (trigger 0) or the clock in which the engine takes the
+  // carrier's next reference job from the queue (trigger 1)
   logic relative_armed = 1'b0;
   logic relative_seen = 1'b0;
   int relative_carrier;
   int relative_epoch;
   int relative_wait;
+  int relative_trigger;
+  logic relative_event;
+
+  assign relative_event = (relative_trigger == 0) ?
+      (dut.ref_sum.valid && (int'(dut.ref_sum.carrier) == relative_carrier)) :
+      (dut.job_pop && dut.job.ref_job && (int'(dut.job.carrier) == relative_carrier));
 
   task automatic log_restart(input int carrier, input int new_epoch);
     $fdisplay(log_file, "RESTART %0d %0d %0d %0d", cycle, carrier, new_epoch, 0);
@@ -128,8 +135,7 @@ module iw_chest_tb;
       bin = '0;
       rsearch = '0;
       restart = '0;
-      if (relative_armed && !relative_seen && dut.ref_sum.valid &&
-          (int'(dut.ref_sum.carrier) == relative_carrier)) begin
+      if (relative_armed && !relative_seen && relative_event) begin
         relative_seen = 1'b1;
       end
       if (relative_seen) begin
@@ -184,6 +190,7 @@ module iw_chest_tb;
             relative_carrier = field[0];
             relative_epoch = field[1];
             relative_wait = field[2];
+            relative_trigger = field[3];
           end
           default: ;
         endcase

@@ -42,6 +42,9 @@ module iw_axis_check
   int transfers = 0;
   int partial = 0;
 
+  // a stale estimate sets the gap bit with nothing missing, and the drop test checks it itself
+  bit stale_gaps = $test$plusargs("stale_gaps");
+
   axis_user_t user;
   axis_user_t head_q;
   int count_q;
@@ -159,7 +162,7 @@ module iw_axis_check
                user.frame,
                user.data_index
                ));
-        end else if (jump == 0 && user.gap) begin
+        end else if (jump == 0 && user.gap && !stale_gaps) begin
           fail($sformatf(
                "carrier %0d gap set on %0d/%0d with nothing missing", c, user.frame, user.data_index
                ));

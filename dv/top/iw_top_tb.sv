@@ -777,6 +777,124 @@ module iw_top_tb;
     end
   endtask
 
+  // transform drop: the transform input is held from the end of the symbol two before the
+  // target until the target has started, so that the target finds both buffers of its carrier
+  // waiting, as beyond the specified load
+  typedef struct {
+    int frame;
+    int index;
+    bit gap;
+  } head_t;
+
+  head_t drop_heads[$];
+
+  always @(posedge clk_i) begin
+    if (test_name == "fft_drop" && !int_rst && tvalid && tready && u_check.count_q == 0 &&
+        !$isunknown(tuser))
+      drop_heads.push_back('{int'(user.frame), int'(user.data_index), user.gap});
+  end
+
+  function automatic int mod4(input int value);
+    return ((value % 4) + 4) % 4;
+  endfunction
+
+  // the stale rule of the interface chapter for one lost data symbol of a frame
+  function automatic bit stale_after_drop(input int m, input int n_d, input int lost);
+    for (int r = 0; r < 4; r++) begin
+      int early;
+      int chosen[2];
+      int count;
+      early = m - mod4(m - r);
+      chosen[0] = (early < 0) ? -1 : early;
+      count = 1;
+      if (early < m && early + 4 <= n_d - 1) begin
+        chosen[1] = early + 4;
+        count = 2;
+      end
+      for (int k = 0; k < count; k++) begin
+        int low;
+        int high;
+        low  = (chosen[k] < m) ? chosen[k] : m;
+        high = (chosen[k] < m) ? m : chosen[k];
+        if (lost >= low && lost <= high) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic run_fft_drop();
+    int carrier;
+    int frame;
+    int index;
+    int n_d;
+    int seen;
+    logic [31:0] fft_drops;
+    logic [31:0] out_drops;
+    logic [31:0] discards;
+    logic [31:0] delivered;
+
+    if (!$value$plusargs("drop_carrier=%d", carrier)) carrier = 0;
+    if (!$value$plusargs("drop_frame=%d", frame)) frame = 1;
+    if (!$value$plusargs("drop_index=%d", index)) index = 4;
+    n_d = int'(cfg[carrier].n_data);
+    if (index < 2 || index >= n_d) $fatal(1, "drop_index %0d outside 2 .. N_D - 1", index);
+    configure_all();
+    start_replay();
+
+    while (!adc_done && !(u_dut.u_fft.u_sched.in_valid_q && u_dut.u_fft.u_sched.in_tag_q.last &&
+                          u_dut.u_fft.u_sched.in_tag_q.carrier == carrier_t'(carrier) &&
+                          u_dut.u_fft.u_sched.in_tag_q.kind == SymD &&
+                          int'(u_dut.u_fft.u_sched.in_tag_q.frame) == frame &&
+                          int'(u_dut.u_fft.u_sched.in_tag_q.data_index) == index - 2))
+    @(posedge clk_i);
+    #1ns force u_dut.u_fft.u_sched.eligible = '0;
+    $display("transform input held from clock %0d", cycle);
+    while (!adc_done && !(u_dut.u_fft.u_sched.in_valid_q && u_dut.u_fft.u_sched.in_tag_q.first &&
+                          u_dut.u_fft.u_sched.in_tag_q.carrier == carrier_t'(carrier) &&
+                          u_dut.u_fft.u_sched.in_tag_q.kind == SymD &&
+                          int'(u_dut.u_fft.u_sched.in_tag_q.data_index) == index))
+    @(posedge clk_i);
+    wait_clocks(2);
+    #1ns release u_dut.u_fft.u_sched.eligible;
+    $display("transform input released at clock %0d", cycle);
+    if (adc_done) fail("the symbol to drop never reached the transform");
+
+    wait_end();
+    read_counter(carrier, iw_regs_pkg::CntFftDrop, fft_drops);
+    read_counter(carrier, iw_regs_pkg::CntOutDrop, out_drops);
+    read_counter(carrier, iw_regs_pkg::CntDiscard, discards);
+    read_counter(carrier, iw_regs_pkg::CntDelivered, delivered);
+    $display("MEASURED fft_drop counters fft_drop %0d out_drop %0d discard %0d delivered %0d",
+             fft_drops, out_drops, discards, delivered);
+    if (fft_drops != 1 || out_drops != 0 || discards != 0)
+      fail($sformatf("counters fft_drop %0d out_drop %0d discard %0d, expected 1, 0, 0",
+                     fft_drops, out_drops, discards));
+    if (u_check.missing[carrier] != 1)
+      fail($sformatf("%0d symbols missing from the stream, expected 1", u_check.missing[carrier]));
+
+    // gap on the stale symbols of the frame and on the first symbol after the lost one
+    seen = 0;
+    foreach (drop_heads[k]) begin
+      bit want;
+      want = 1'b0;
+      if (drop_heads[k].frame == frame && drop_heads[k].index == index)
+        fail($sformatf("dropped symbol %0d/%0d was delivered", frame, index));
+      if (drop_heads[k].frame == frame)
+        want = stale_after_drop(drop_heads[k].index, n_d, index);
+      if (drop_heads[k].frame == frame && drop_heads[k].index == index + 1) want = 1'b1;
+      if (index == n_d - 1 && drop_heads[k].frame == frame + 1 && drop_heads[k].index == 0)
+        want = 1'b1;
+      if (drop_heads[k].gap) seen++;
+      $display("symbol %0d/%0d gap %0d expected %0d", drop_heads[k].frame, drop_heads[k].index,
+               drop_heads[k].gap, want);
+      if (drop_heads[k].gap != want)
+        fail($sformatf("symbol %0d/%0d gap %0d, expected %0d", drop_heads[k].frame,
+                       drop_heads[k].index, drop_heads[k].gap, want));
+    end
+    $display("MEASURED fft_drop symbols %0d with gap %0d", drop_heads.size(), seen);
+    read_back(1'b0);
+  endtask
+
   // resets at start, under an access and in mid-traffic
   task automatic run_reset();
     logic [31:0] value;
@@ -1281,6 +1399,10 @@ module iw_top_tb;
       "restart_clock": begin
         wait_reset_done();
         run_restart_clock();
+      end
+      "fft_drop": begin
+        wait_reset_done();
+        run_fft_drop();
       end
       "cfg_err": begin
         wait_reset_done();

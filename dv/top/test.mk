@@ -27,9 +27,9 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-64-frames test-top-random test-top-restart-clock test-top-cfg-err \
   test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat \
   test-top-window-step test-top-late-detection test-top-reacquire test-top-cfg-err-disable \
-  test-model-detect test-top-interp-sets
+  test-model-detect test-top-interp-sets test-top-fft-drop
 
-.PHONY: top-sim test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-64-frames \
+.PHONY: test-top-fft-drop top-sim test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-64-frames \
   test-top-random-stall \
   test-top-reset test-top-regs test-top-retune test-top-overflow test-top-restart \
   test-top-offsets test-top-offsets-fractional test-top-sco test-top-slip-on-r \
@@ -138,6 +138,11 @@ test-top-random-reduced: $(TOP_SIM) pyenv
 
 test-top-restart-clock: $(TOP_SIM) pyenv
 	$(TOP_RUN) restart-clock top_restart_clock restart_clock no +stall=none
+
+# one carrier with D4 of frame 1 dropped at the transform by holding the transform input
+test-top-fft-drop: $(TOP_SIM) pyenv
+	$(TOP_RUN) fft-drop top_fft_drop fft_drop no +stall=none +stale_gaps +drop_carrier=0 \
+	  +drop_frame=1 +drop_index=4
 
 test-top-cfg-err: $(TOP_SIM) pyenv
 	$(TOP_RUN) cfg-err top_cfg_err cfg_err no
