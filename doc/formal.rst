@@ -111,7 +111,7 @@ reduction leaves out.
      - job payload, settings, noise variance, lookups, memory words
      - REs, reference sums and pilot table accesses of other carriers, job
        and memory timing always
-     - reduced, two carriers
+     - reduced, two carriers, two-tap rows
      - smtbmc bitwuzla, bmc 20
 
 The whole iw_ddc (formal-ddc-whole-v<n>) reads copies of iw_pkg,
@@ -258,7 +258,12 @@ pipelines have drained is covered only by simulation.
 The proof reads copies of the packages with two carriers, 12 active
 subcarriers (DC at 6), 4-bit samples, the tag widths of the queue proof,
 12-bit CORDIC and noise words, 16-bit reference sums and a CORDIC of one
-iteration, so that a data job lasts about 45 clocks. The FIR pipeline still
+iteration, so that a data job lasts about 45 clocks. In its copy of
+iw_chest_tables_pkg, the awk program formal/chest/engine_tables.awk keeps
+only taps g0 and g0 + 1 of every interpolation row, clears the other ten,
+and makes the output turn the identity (16,384 and 0 at every index). The
+twelve-tap rows and the turn table are checked at full size by the chest
+unit tests and ``make test-formal-sva``. The FIR pipeline still
 takes 20 clocks from the start of a run to the first RE, and BMC reaches only
 20 clocks in the time limit. That depth covers the pop, the checks, the
 lookups and the setup of a job, the first pilot table reads of a data job and
@@ -267,12 +272,10 @@ reference sum or the end of a job. formal-chest-engine-cover reaches a pilot
 table read and a pilot table write of another carrier at clock 12. ``make
 test-formal-sva`` checks the same miter at full size over whole jobs.
 
-These figures are from the engine before the frequency interpolation moved
-into iw_chest_fir with its twelve-tap rows and turn table. On the current
-RTL the elaboration of the two copies with those tables outlasts the 420 s
-limit, so the engine jobs fail and are taken out of the list. The engine's
-isolation is then checked only by the full-size miter in ``make
-test-formal-sva``.
+Each engine task took 281 s of its 420 s, 126 s of processor time, with v0
+and v1 side by side on a host with a load of about 30 on eight cores. The
+reading and preparation of the two copies took about 165 s of that. With the
+full tables the same host ran out of time at step 18.
 
 Transform scheduler
 -------------------

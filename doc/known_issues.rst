@@ -126,12 +126,10 @@ Features not yet built or not yet run
        reduced size and to a bound only (``make formal``). The measurement
        depth does not reach a measurement from a pair of symbols or a noise
        update. An unbounded attempt on the measurement did not close in
-       1,800 s. The iw_chest_engine proof (BMC 20) passed before the
-       frequency interpolation moved into iw_chest_fir. On the current RTL
-       its elaboration outlasts the 420 s limit, so
-       ``make formal-chest-engine-v0`` and ``v1`` run outside the list and
-       fail, and the engine's isolation is checked only by the full-size
-       miter in ``make test-formal-sva``.
+       1,800 s. The iw_chest_engine proof (BMC 20,
+       ``make formal-chest-engine-v0`` and ``v1``) reads interpolation rows
+       of two taps and an identity output turn, and its depth does not reach
+       an RE. It took 281 s of the 420 s limit on a heavily loaded host.
    * - Unfold proof to depth 24
      - ``make formal-fe-unfold-bmc`` (outside CI) takes 318 to 348 s alone
        and exceeded its 420 s limit under load.

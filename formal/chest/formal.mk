@@ -4,9 +4,7 @@ CHEST_JOBS_JOBS := formal-chest-jobs-v0 formal-chest-jobs-v1 formal-chest-jobs-v
   formal-chest-jobs-v3
 CHEST_MEAS_JOBS := formal-chest-meas-v0 formal-chest-meas-v1
 CHEST_ENGINE_JOBS := formal-chest-engine-v0 formal-chest-engine-v1
-# The engine proof reached depth 20 before the frequency interpolation moved into iw_chest_fir. With
-# the twelve-tap tables, elaboration alone outlasts the job limit, so it runs outside the list.
-FORMAL_JOBS += $(CHEST_FORMAL_JOBS) $(CHEST_JOBS_JOBS) $(CHEST_MEAS_JOBS)
+FORMAL_JOBS += $(CHEST_FORMAL_JOBS) $(CHEST_JOBS_JOBS) $(CHEST_MEAS_JOBS) $(CHEST_ENGINE_JOBS)
 
 # reachability checks, run on their own
 CHEST_FORMAL_EXTRA := formal-chest-jobs-cover formal-chest-meas-cover formal-chest-engine-cover
@@ -89,7 +87,8 @@ $(CHEST_MEAS_JOBS) formal-chest-meas-cover: formal-chest-meas-%: $(CHEST_MEAS_PK
 	  echo "RESULT $@ PASS"; else echo "RESULT $@ FAIL"; exit 1; fi
 
 # the engine proof reads two carriers, 12 active subcarriers, the tag widths of the queue proof,
-# 4-bit samples, 12-bit cordic and noise words, 16-bit reference sums and a cordic of one iteration
+# 4-bit samples, 12-bit cordic and noise words, 16-bit reference sums, a cordic of one iteration,
+# interpolation rows of two taps and an identity output turn
 CHEST_ENGINE_SMALL := $(IW_ROOT)/build/formal/small_engine
 CHEST_ENGINE_PKGS := $(CHEST_ENGINE_SMALL)/iw_pkg.sv $(CHEST_ENGINE_SMALL)/iw_chest_pkg.sv \
   $(CHEST_ENGINE_SMALL)/iw_chest_tables_pkg.sv
@@ -111,9 +110,11 @@ $(CHEST_ENGINE_SMALL)/iw_chest_pkg.sv: $(IW_ROOT)/rtl/chest/iw_chest_pkg.sv
 	  $< > $@.$$$$ && mv $@.$$$$ $@
 	grep -q 'CordicW = 12;' $@ && grep -q 'RefSumW = 16;' $@
 
-$(CHEST_ENGINE_SMALL)/iw_chest_tables_pkg.sv: $(IW_ROOT)/rtl/chest/iw_chest_tables_pkg.sv
+$(CHEST_ENGINE_SMALL)/iw_chest_tables_pkg.sv: $(IW_ROOT)/rtl/chest/iw_chest_tables_pkg.sv \
+  $(IW_ROOT)/formal/chest/engine_tables.awk
 	mkdir -p $(dir $@)
-	sed -e 's/CordicIter = 16;/CordicIter = 1;/' $< > $@.$$$$ && mv $@.$$$$ $@
+	sed -e 's/CordicIter = 16;/CordicIter = 1;/' $< | awk -f $(IW_ROOT)/formal/chest/engine_tables.awk \
+	  > $@.$$$$ && mv $@.$$$$ $@
 	grep -q 'CordicIter = 1;' $@
 
 # engine, copies differing in the data of carrier v<n>, bmc depth 20 from free data registers
