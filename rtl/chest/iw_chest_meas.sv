@@ -788,15 +788,18 @@ module iw_chest_meas
   // one-bit epoch already tells apart (epoch width). A measurement lasts at most the pilot
   // products, a full rotation queue, a reference pass and its own three passes.
   localparam int unsigned PassClocks = 2 * CordicIter + 2;
-  localparam int unsigned MeasureClocks = MulSteps + 3 + (FifoDepth + 4) * PassClocks;
+  localparam int unsigned MeasureClocks = 32'(MulSteps) + 3 + (FifoDepth + 4) * PassClocks;
   localparam int unsigned RestartsInMeasure = 1;
 
   if (MeasureClocks >= NumBinsOut) begin : g_symbol_margin
     $error("a measurement of %0d clocks outlasts a symbol of %0d bins", MeasureClocks, NumBinsOut);
   end
   if (MeasureClocks >= ClocksPerSymbol) begin : g_restart_margin
-    $error("a measurement of %0d clocks outlasts the restart spacing of %0d clocks", MeasureClocks,
-           ClocksPerSymbol);
+    $error(
+        "a measurement of %0d clocks outlasts the restart spacing of %0d clocks",
+        MeasureClocks,
+        ClocksPerSymbol
+    );
   end
   if ((2 ** EpochW) <= RestartsInMeasure) begin : g_epoch_margin
     $error("a %0d-bit epoch returns within %0d restarts", EpochW, RestartsInMeasure);
