@@ -159,9 +159,9 @@ between it and D_m in the order R, D_0, ..., D_(N_D - 1), was dropped at the
 transform (fft_drop). A stale estimate sets the gap bit on its own symbol
 only. It does not change the counters, and it does not pass the flag on to
 the next symbol. A failed integer offset check drops no symbol, so the data
-symbols that follow it are not stale. For example, a dropped D_5 makes the
-estimates of D_2, D_3, D_4, D_6, D_7 and D_8 stale, and a dropped R those
-of D_0, D_1 and D_2.
+symbols that follow it are not stale. For example, with N_D = 12 a dropped
+D_5 makes the estimates of D_2, D_3, D_4, D_6, D_7 and D_8 stale, and a
+dropped R those of D_0, D_1 and D_2.
 
 The master follows the AXI4-Stream rules: once m_axis_tvalid_o is asserted,
 tdata, tuser and tlast hold until the transfer completes. m_axis_tvalid_o is low
