@@ -449,8 +449,8 @@ Output
 
 A data job sends 768 REs in increasing v, skipping v = 384, one per clock with
 one idle clock at DC. Each RE carries the stored bin y, the estimate h, the
-pilot flag (scattered pilots of D_m and the continual pilots) and the noise
-variance. Its tag is the symbol's tag with kind D, first set at v = 0 and last
+pilot flag (scattered pilots of D_m and the continual pilots), the noise
+variance and the job's stale bit. Its tag is the symbol's tag with kind D, first set at v = 0 and last
 at v = 768. REs of two jobs never interleave. A data job takes about 820
 clocks from start to its last RE, and the next job starts after it.
 

@@ -117,8 +117,8 @@ admitted for the carrier takes the flag into its descriptor, and the flag is
 cleared. A gap_set_i in the clock of an admission of the same carrier is taken
 by the admitted symbol. The gap bit of tuser is set on every transfer of a
 symbol that took the flag, and of a symbol whose first RE has re_t.stale set.
-The stale bit leaves the carrier's flag unchanged. Discarded stale symbols do
-not set the flag, because iw_csr accounts for them.
+The stale bit leaves the carrier's flag unchanged. Symbols of a stale epoch
+that are discarded do not set the flag, because iw_csr accounts for them.
 
 Output stream
 -------------
