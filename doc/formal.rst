@@ -268,11 +268,10 @@ takes 20 clocks from the start of a run to the first RE, and BMC reaches only
 20 clocks in the time limit. That depth covers the pop, the checks, the
 lookups and the setup of a job, the first pilot table reads of a data job and
 the first pilot table writes of a reference job. It does not reach an RE, a
-reference sum or the end of a job. formal-chest-engine-cover reached a pilot
-table read and a pilot table write of another carrier at clock 12 on the RTL
-before iw_chest_fir. With the reduced tables it was started once and stopped
-at its 420 s limit while Yosys was still reading the design (61 s of
-processor time in 404 s), so that figure has not been repeated. ``make
+reference sum or the end of a job. formal-chest-engine-cover reaches a pilot
+table read and a pilot table write of another carrier at clock 12, in 114 s.
+A first run of it under a heavier load stopped at its 420 s limit while Yosys
+was still reading the design (61 s of processor time in 404 s). ``make
 test-formal-sva`` checks the same miter at full size over whole jobs.
 
 Each engine task took 281 s of its 420 s, 126 s of processor time, with v0
