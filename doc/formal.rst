@@ -111,7 +111,7 @@ reduction leaves out.
      - job payload, settings, noise variance, lookups, memory words
      - REs, reference sums and pilot table accesses of other carriers, job
        and memory timing always
-     - reduced, two carriers
+     - reduced, two carriers, two-tap rows
      - smtbmc bitwuzla, bmc 20
 
 The whole iw_ddc (formal-ddc-whole-v<n>) reads copies of iw_pkg,
@@ -215,6 +215,25 @@ full size the done event of the next symbol comes more than 700 clocks after
 the start, and restarts are 4,608 clocks apart with 4-bit epochs, against
 three finish states.
 
+iw_chest_meas states these margins itself, so that the proof and the
+simulations fail when a change of parameters brings either order back.
+done_after_measurement_p says that no done event arrives while the
+measurement states of an earlier one run, up to the last finish state, which
+is the margin of the symbol length. one_restart_in_measurement_p says that
+the carrier of a done event restarts at most once from that event to the end
+of its finish states, which is the margin of the restart spacing, and one
+restart already changes an epoch of any width. Both are also concurrent
+assertions (done_after_measurement_a, one_restart_in_measurement_a). At
+elaboration the unit checks the same margins against its parameters: a
+measurement lasts at most MulSteps + 3 + (FifoDepth + 4) (2 CordicIter + 2)
+clocks (283 at full size, 43 with one iteration), which must be shorter than
+the 777 bins of a symbol and than the restart spacing of ClocksPerSymbol,
+and 2^EpochW must exceed the one restart allowed in a measurement. In the
+reduced proof both properties hold to depth 24 with MinSymbol 16 and
+RestartSpacing 32. The harness's symbol of 16 clocks is shorter than the
+bound of 43, so there the properties themselves, not the elaboration check,
+guard the order.
+
 The engine harness (formal-chest-engine-v<n>) holds two copies of
 iw_chest_engine. Copy b differs in the data of the victim: the data index,
 window offset and bin shift of its jobs, its interpolation set, symbol count
@@ -239,21 +258,28 @@ pipelines have drained is covered only by simulation.
 The proof reads copies of the packages with two carriers, 12 active
 subcarriers (DC at 6), 4-bit samples, the tag widths of the queue proof,
 12-bit CORDIC and noise words, 16-bit reference sums and a CORDIC of one
-iteration, so that a data job lasts about 45 clocks. The FIR pipeline still
+iteration, so that a data job lasts about 45 clocks. In its copy of
+iw_chest_tables_pkg, the awk program formal/chest/engine_tables.awk keeps
+only taps g0 and g0 + 1 of every interpolation row, clears the other ten,
+and makes the output turn the identity (16,384 and 0 at every index). The
+twelve-tap rows and the turn table are checked at full size by the chest
+unit tests and ``make test-formal-sva``. The FIR pipeline still
 takes 20 clocks from the start of a run to the first RE, and BMC reaches only
 20 clocks in the time limit. That depth covers the pop, the checks, the
 lookups and the setup of a job, the first pilot table reads of a data job and
 the first pilot table writes of a reference job. It does not reach an RE, a
 reference sum or the end of a job. formal-chest-engine-cover reaches a pilot
-table read and a pilot table write of another carrier at clock 12. ``make
+table read and a pilot table write of another carrier at clock 12, in 114 s.
+A first run of it under a heavier load stopped at its 420 s limit while Yosys
+was still reading the design (61 s of processor time in 404 s). ``make
 test-formal-sva`` checks the same miter at full size over whole jobs.
 
-These figures are from the engine before the frequency interpolation moved
-into iw_chest_fir with its twelve-tap rows and turn table. On the current
-RTL the elaboration of the two copies with those tables outlasts the 420 s
-limit, so the engine jobs fail and are taken out of the list. The engine's
-isolation is then checked only by the full-size miter in ``make
-test-formal-sva``.
+Each engine task took 281 s of its 420 s, 126 s of processor time, with v0
+and v1 side by side on a host with a load of about 30 on eight cores. The
+reading and preparation of the two copies took about 165 s of that (70 s of
+processor time), so a host loaded more heavily than that can still run the
+job out of time. With the full tables the same host ran out of time at step
+18.
 
 Transform scheduler
 -------------------

@@ -70,14 +70,18 @@ Features and tests
    * - Channel estimation
      - ``make test-chest-basic``, ``full``, ``drift``, ``rfail``,
        ``restart``, ``sets``, ``refsum``, ``rback``, ``wrap``, ``flat``,
-       ``early`` (each as ``make test-chest-NAME``), ``make formal-chest-write-v0`` to
-       ``v3``, ``make formal-chest-jobs-v0`` to ``v3``,
-       ``make formal-chest-meas-v0`` and ``v1``
+       ``early``, ``drop``, ``cordic``, ``popclock`` (each as
+       ``make test-chest-NAME``), ``make formal-chest-write-v0`` to ``v3``,
+       ``make formal-chest-jobs-v0`` to ``v3``, ``make formal-chest-meas-v0``
+       and ``v1``, ``make formal-chest-engine-v0`` and ``v1``
      - pilots, interpolation sets on flat channels, common phase, noise
        variance, reference jobs across restarts, R symbols of two carriers
        back to back, windows placed before R's correction (early by 15 and
-       68 samples, late by 22, every symbol to -38 dB), isolation of the
-       write side, the job queue and the measurement
+       68 samples, late by 22, every symbol to -38 dB), stale bits after lost
+       data symbols and a lost R, a restart in every clock of a reference
+       sum's CORDIC pass and in the first four clocks of a reference job,
+       isolation of the write side, the job queue, the measurement and the
+       engine, the measurement's restart margins
    * - MMSE equalizer, reliability, output admission
      - ``make test-eq``, ``make formal-eq-buffer-prove``,
        ``make formal-eq-buffer-prove_full``, ``make formal-eq-buffer-order``
@@ -126,9 +130,12 @@ Features and tests
        toward each other, every data symbol against -38 dB
    * - Flow control and errors
      - ``make test-top-random-stall``, ``make test-top-overflow``,
-       ``make test-top-restart``, ``make test-top-retune``
+       ``make test-top-restart``, ``make test-top-retune``,
+       ``make test-top-fft-drop``
      - stalls within and beyond the specified pattern, drops counted and
-       flagged, restarts and retunes of one carrier under traffic
+       flagged, restarts and retunes of one carrier under traffic, a
+       transform drop forced by holding the transform input, with its
+       counters and the gap flags of the stale symbols
    * - Reset
      - ``make test-top-reset``, ``make test-csr``
      - reset in mid-traffic, an APB access in the first clock after reset

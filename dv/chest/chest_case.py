@@ -59,6 +59,21 @@ CASES = {
     # arriving while carrier 1's r streams
     "rback": dict(carriers=[0, 1], n_data=4, frames=3, snr_db=None, eps=0.005, ppm=0.0, q=2,
                   interp_set=1, seed=8, offsets={0: 200, 1: 1224}, rsearch_delay={0: 600}),
+    # transform drops: carrier 0 loses D5 of frame 1 and D0 of frame 2, carrier 1 loses R of
+    # frame 1, carrier 2 fails its check of frame 1 and carrier 3 runs clean
+    "drop": dict(carriers=[0, 1, 2, 3], n_data=12, frames=3, snr_db=None, eps=0.006, ppm=0.0, q=0,
+                 interp_set=[2, 1, 0, 2], seed=10, drop={0: [21, 30], 1: [15]}, r_fail={2: [1]}),
+    # restart of carrier 0 in each clock from the arrival of a reference sum at the measurement
+    # step to three clocks after its from_ref pulse; each trial is S R D0 .. D3 S R, and the
+    # restart follows the second R's sum by the trial's offset
+    "cordic": dict(carriers=[0], n_data=4, frames=2, snr_db=None, eps=0.0, ppm=0.0, q=0,
+                   interp_set=1, seed=11, cordic=True, offsets=list(range(0, 40))),
+    # restart of carrier 0 in the clock in which the engine takes a reference job and in the
+    # three clocks after it; each trial is S R(failed) D0 .. D3 S R, the restart cuts the second
+    # r's reference job, and the next trial numbers its first frame as that r's, so that a stamp
+    # of the cut job would match its failed r
+    "popclock": dict(carriers=[0], n_data=4, frames=2, snr_db=None, eps=0.0, ppm=0.0, q=0,
+                     interp_set=1, seed=13, cordic=True, popclock=True, offsets=[0, 1, 2, 3]),
     # every interpolation set on a short channel
     "sets": dict(carriers=[0, 1, 2, 3], n_data=4, frames=3, snr_db=None, eps=0.0, ppm=0.0, q=0,
                  interp_set=[0, 1, 2, 3], seed=6),
@@ -78,8 +93,8 @@ CASES = {
 SYMBOL_LIMIT = {"early"}
 
 # estimation error limits in dB
-LIMITS = {"wrap": -38.0, "basic": -40.0, "full": -30.0, "drift": -38.0, "rfail": -38.0, "restart": -38.0,
-          "refsum": -38.0, "rback": -38.0, "early": -38.0,
+LIMITS = {"popclock": -38.0, "cordic": -38.0, "drop": -38.0, "wrap": -38.0, "basic": -40.0, "full": -30.0,
+          "drift": -38.0, "rfail": -38.0, "restart": -38.0, "refsum": -38.0, "rback": -38.0, "early": -38.0,
           "sets": [-33.0, -38.0, -40.0, -35.0], "flat": -38.0}
 
 
@@ -148,6 +163,25 @@ def ramp_gain(step, kind, m):
     return 1.0 + step * (min(m, RAMP_KNEE) + 1)
 
 
+def stale_symbols(n_data, dropped):
+    # the interface rule: per pilot phase, the selected pilot symbols and the symbols between
+    # them and D_m, in the order R (-1), D_0 .. D_(N_D-1); dropped holds the lost positions
+    stale = set()
+    for m in range(n_data):
+        if m in dropped:
+            continue
+        for r in range(4):
+            early = m - ((m - r) % 4)
+            chosen = [max(early, -1)]
+            if early < m and early + 4 <= n_data - 1:
+                chosen.append(early + 4)
+            for s in chosen:
+                low, high = min(s, m), max(s, m)
+                if any(k in dropped for k in range(low, high + 1)):
+                    stale.add(m)
+    return stale
+
+
 def noise_model(symbols):
     # entries (epoch, frame, m, win_tag, continual-pilot bins) of the stored data symbols
     k = np.array(CONT_PILOTS) - DC
@@ -163,8 +197,120 @@ def noise_model(symbols):
     return average
 
 
+def gen_cordic(case_name, out_dir):
+    # trials of S R D0 .. D3 S R, nine symbol periods apart, with the first path alternating
+    # between 16 and 22 samples so that the reference delays of two trials differ
+    p = CASES[case_name]
+    rng = np.random.default_rng(p["seed"])
+    events = [(5, "G", [0, 1, p["n_data"], p["interp_set"]]), (8, "X", [0, 1])]
+    truth = {}
+    expect = {"jobs": [], "meas": [], "ref": [], "noise": {0: 0.0}, "noise_model": {},
+              "n_data": p["n_data"], "trials": [], "popclock": p.get("popclock", False),
+              "case": case_name}
+    base = 200
+    h0 = channel(rng, 0)
+    for k, offset in enumerate(p["offsets"]):
+        epoch = 1 + k % 15
+        h = h0 * np.exp(-2j * np.pi * K * 6.0 * (k % 2) / FFT_N)
+        phase = rng.random()
+        start = base + k * 9 * CLOCKS_PER_SYMBOL
+        trial = {"epoch": epoch, "offset": offset, "ref": []}
+        popclock = p.get("popclock", False)
+        for n in range(8):
+            # frames 2k and 2k + 1 keep the trials apart where epochs repeat, and in the popclock
+            # trials frames k + 1 and k + 2 make the cut job's frame the next trial's first
+            frame, pos = divmod(n, 6)
+            frame += (k + 1) if popclock else 2 * k
+            kind = KIND_S if pos == 0 else KIND_R if pos == 1 else KIND_D
+            m = pos - 2 if kind == KIND_D else 0
+            x = symbol_values(rng, kind, m)
+            h_sym = BIN_SCALE * h * np.exp(2j * np.pi * phase) * np.exp(2j * np.pi * K * 0.5 / FFT_N)
+            stored = np.zeros(LAST_V - FIRST_V + 1, complex)
+            stored[4:4 + NUM_V] = h_sym * x
+            stored_q = np.round(stored.real) + 1j * np.round(stored.imag)
+            cycle = start + n * CLOCKS_PER_SYMBOL
+            for idx, j in enumerate(range(FIRST_V, LAST_V + 1)):
+                events.append((cycle + idx, "B", [0, epoch, kind, frame, m, 128, 0,
+                                                  int(j == FIRST_V), int(j == LAST_V), j,
+                                                  int(stored_q[idx].real), int(stored_q[idx].imag)]))
+            end_cycle = cycle + LAST_V - FIRST_V
+            passed = not (popclock and frame == k + 1)
+            if kind == KIND_D:
+                truth[f"0/{epoch}/{frame}/{m}"] = {
+                    "h": [list(np.round(h_sym.real, 3)), list(np.round(h_sym.imag, 3))],
+                    "y": [[int(a) for a in stored_q.real[4:4 + NUM_V]],
+                          [int(a) for a in stored_q.imag[4:4 + NUM_V]]],
+                    "pilot": [int(b) for b in pilot_mask(m)],
+                }
+                if m > 0 or passed:
+                    expect["meas"].append([0, epoch, frame, m, 0])
+                if m < 3:
+                    expect["jobs"].append([0, epoch, frame, m])
+            if kind == KIND_R:
+                events.append((end_cycle + 6, "S", [0, epoch, frame, int(passed), 0]))
+                grid = 1 + 3 * np.arange(256)
+                pil = np.array([stored_q[u + 4] for u in grid]) * np.conj(ZC[grid])
+                acc = np.sum(pil[1:] * np.conj(pil[:-1]))
+                if passed:
+                    trial["ref"].append(int(round(np.angle(acc) / (2 * np.pi) * 65536 * 4 / 3)))
+                if pos == 1 and n == 7:
+                    # arm the restart once the trial's second r has been written
+                    events.append((end_cycle + 1, "Y", [0, 1 + (k + 1) % 15, offset,
+                                                        int(popclock)]))
+        expect["trials"].append(trial)
+    events.sort(key=lambda e: (e[0], "GXYBS".index(e[1])))
+    last = max(e[0] for e in events)
+    with open(os.path.join(out_dir, "stim.txt"), "w", encoding="utf-8") as handle:
+        for cycle, kind, fields in events:
+            handle.write(f"{kind} {cycle} " + " ".join(str(int(f)) for f in fields) + "\n")
+        handle.write(f"E {last + 30000}\n")
+    with open(os.path.join(out_dir, "truth.json"), "w", encoding="utf-8") as handle:
+        json.dump({"truth": truth, "expect": expect, "case": case_name, "sets": [p["interp_set"]] * 4,
+                   "restart": {}}, handle)
+
+
+def check_cordic(expect, meas, restarts, failures):
+    # nothing of an epoch leaves after the restart that ends it, and every from_ref pulse carries
+    # its own r's delay; the second r of a trial may or may not send before the restart
+    ref_meas = [x for x in meas if x[3] == 1]
+    sent = 0
+    for k, trial in enumerate(expect["trials"]):
+        epoch = trial["epoch"]
+        if k < len(restarts):
+            # a restart line carries the cycle of the falling edge that drives it and an output
+            # line the cycle of the rising edge that ends the clock, so the restart clock ends at
+            # the next one
+            cut = restarts[k][0] + 1
+        else:
+            failures.append(f"trial {k}: no restart recorded")
+            continue
+        begin = restarts[k - 1][0] if k > 0 else 0
+        mine = [x for x in ref_meas if x[2] == epoch and begin < x[0] <= cut + 40000]
+        late = [x for x in mine if x[0] > cut]
+        if late:
+            failures.append(f"trial {k} offset {trial['offset']}: from_ref pulse of epoch {epoch} "
+                            f"at {late[0][0]}, after the restart at {cut}")
+        early = [x for x in mine if x[0] <= cut]
+        if not len(trial["ref"]) - 1 <= len(early) <= len(trial["ref"]) - int(expect["popclock"]):
+            failures.append(f"trial {k}: {len(early)} from_ref pulses of epoch {epoch}")
+            continue
+        for got, want in zip(early, trial["ref"]):
+            if abs(got[5] - want) > 16:
+                failures.append(f"trial {k} offset {trial['offset']}: reference delay {got[5]}, "
+                                f"want {want}")
+        sent += len(early) - len(trial["ref"]) + 1
+        print(f"MEASURED chest_{expect['case']} trial {k} restart {trial['offset']} clocks after its "
+              f"trigger: last reference pulse {'sent' if len(early) == len(trial['ref']) else 'not sent'}")
+    print(f"MEASURED chest_{expect['case']} last reference pulses sent before the restart: {sent} of "
+          f"{len(expect['trials'])}")
+
+
 def gen(case_name, out_dir):
     p = CASES[case_name]
+    if p.get("cordic"):
+        os.makedirs(out_dir, exist_ok=True)
+        gen_cordic(case_name, out_dir)
+        return
     rng = np.random.default_rng(p["seed"])
     os.makedirs(out_dir, exist_ok=True)
     events = []
@@ -194,6 +340,14 @@ def gen(case_name, out_dir):
         restart_at = p.get("restart", {}).get(c)
         r_fail = p.get("r_fail", {}).get(c, [])
         step = p.get("ramp", {}).get(c, 0.0)
+        drops = p.get("drop", {}).get(c, [])
+        dropped_in_frame = {}
+        for d in drops:
+            d_frame, d_pos = divmod(d, p["n_data"] + 2)
+            dropped_in_frame.setdefault(d_frame, set()).add(d_pos - 2)
+        for d_frame, lost in dropped_in_frame.items():
+            for m in stale_symbols(p["n_data"], lost):
+                expect.setdefault("stale", []).append([c, 1, d_frame % 256, m])
         stored_data = []
         prev_slip = 0
         lead_error, lead_count = p.get("lead", {}).get(c, (None, 0))
@@ -254,6 +408,8 @@ def gen(case_name, out_dir):
                                                    1j * rng.standard_normal(stored.size))
             stored_q = np.clip(np.round(stored.real), -32768, 32767) + 1j * np.clip(np.round(stored.imag), -32768, 32767)
             cycle = start + n * CLOCKS_PER_SYMBOL
+            if n in drops:
+                continue
             for idx, j in enumerate(range(FIRST_V, LAST_V + 1)):
                 events.append((cycle + idx, "B", [c, epoch, kind, frame % 256, m, win_tag, shift_tag,
                                                   int(j == FIRST_V), int(j == LAST_V), j,
@@ -288,7 +444,7 @@ def gen(case_name, out_dir):
                         # r's measurement
                         lead_post = lead - int(round(-16 - ref_delay / 256))
             if kind == KIND_D and not cut:
-                pairs_ok = (m > 0) or (frame not in r_fail)
+                pairs_ok = ((m > 0) or (frame not in r_fail)) and (n - 1) not in drops
                 if pairs_ok:
                     expect["meas"].append([c, epoch, frame % 256, m,
                                            wrap16(round(p["eps"] * distance / FFT_N * 65536))])
@@ -323,7 +479,7 @@ def check(case_name, out_dir, log):
         data = json.load(handle)
     truth, expect, sets = data["truth"], data["expect"], data["sets"]
     failures = []
-    res, meas, ends = [], [], []
+    res, meas, ends, restarts = [], [], [], []
     with open(log, encoding="utf-8") as handle:
         for line in handle:
             parts = line.split()
@@ -335,6 +491,8 @@ def check(case_name, out_dir, log):
                 meas.append([int(x) for x in parts[1:]])
             elif parts[0] == "END":
                 ends.append([int(x) for x in parts[1:]])
+            elif parts[0] == "RESTART":
+                restarts.append([int(x) for x in parts[1:]])
             elif parts[0] in ("ERROR", "FATAL") or "%Error" in line or "Assertion failed" in line:
                 failures.append("testbench: " + line.strip())
     if not ends:
@@ -343,7 +501,7 @@ def check(case_name, out_dir, log):
     # group REs into jobs, check order, tags and count
     jobs = []
     for r in res:
-        cycle, carrier, epoch, frame, m, v, pilot, first, last, yr, yi, hr, hi, noise = r
+        cycle, carrier, epoch, frame, m, v, pilot, first, last, yr, yi, hr, hi, noise, stale = r
         if first:
             jobs.append({"key": (carrier, epoch, frame, m), "re": []})
         if not jobs:
@@ -373,8 +531,24 @@ def check(case_name, out_dir, log):
         if not spans:
             failures.append("no job of the restarted carrier was running at the restart")
 
+    # stale bits: constant over a job, set exactly on the symbols of the interface rule
+    want_stale = {tuple(k) for k in expect.get("stale", [])}
+    stale_jobs = 0
+    for job in jobs:
+        bits = {r[14] for r in job["re"]}
+        want = 1 if job["key"] in want_stale else 0
+        if bits != {want}:
+            failures.append(f"job {job['key']}: stale bits {sorted(bits)} want {want}")
+        stale_jobs += want
+    print(f"MEASURED chest_{case_name} stale symbols: {stale_jobs} "
+          f"(of {len(jobs)} delivered, {len(want_stale)} expected stale)")
+    lost = [k for k in sorted(want_stale) if k not in [j["key"] for j in jobs]]
+    if lost:
+        failures.append(f"symbols expected stale were not delivered: {lost}")
+
     err_num = {}
     err_den = {}
+    stale_num = stale_den = 0.0
     carrier_num = {}
     carrier_den = {}
     tail_num = tail_den = 0.0
@@ -406,6 +580,11 @@ def check(case_name, out_dir, log):
                 break
         h = np.array([complex(r[11], r[12]) for r in rows])
         hv = href[[r[5] for r in rows]]
+        if job["key"] in want_stale:
+            # a stale estimate holds or turns pilots across the lost symbol, so it has no limit
+            stale_num += float(np.sum(np.abs(h - hv) ** 2))
+            stale_den += float(np.sum(np.abs(hv) ** 2))
+            continue
         s = sets[carrier]
         err_num[s] = err_num.get(s, 0.0) + float(np.sum(np.abs(h - hv) ** 2))
         err_den[s] = err_den.get(s, 0.0) + float(np.sum(np.abs(hv) ** 2))
@@ -440,6 +619,9 @@ def check(case_name, out_dir, log):
             if not worst_symbol[0] <= limits:
                 failures.append(f"symbol estimation error {worst_symbol[0]:.1f} dB above {limits} dB "
                                 f"at carrier {carrier}, frame {frame}, data index {m}")
+    if stale_den > 0:
+        print(f"MEASURED chest_{case_name} estimation error of stale symbols: "
+              f"{10 * math.log10(max(stale_num, 1e-30) / stale_den):.1f} dB (no limit)")
     if tail_den > 0:
         tail_db = 10 * math.log10(max(tail_num, 1e-30) / tail_den)
         print(f"MEASURED chest_{case_name} estimation error last three symbols: {tail_db:.1f} dB")
@@ -481,6 +663,10 @@ def check(case_name, out_dir, log):
         if worst_delay > (40 if phase_limit > 40 else 8):
             failures.append(f"delay change {worst_delay} too large")
     want_ref = expect["ref"]
+    if "trials" in expect:
+        check_cordic(expect, meas, [r for r in restarts if r[3] == 0 and r[0] > 100], failures)
+        ref_meas = []
+        want_ref = []
     if data["restart"]:
         # a reference sum of a restarted carrier's old epoch may be cut by the restart
         restarted = [int(k) for k in data["restart"]]

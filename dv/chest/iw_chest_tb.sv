@@ -75,6 +75,7 @@ module iw_chest_tb;
       "S": n = $fscanf(stim, "%d %d %d %d %d\n", field[0], field[1], field[2], field[3], field[4]);
       "G": n = $fscanf(stim, "%d %d %d %d\n", field[0], field[1], field[2], field[3]);
       "X": n = $fscanf(stim, "%d %d\n", field[0], field[1]);
+      "Y": n = $fscanf(stim, "%d %d %d %d\n", field[0], field[1], field[2], field[3]);
       "E": begin
         end_cycle = at;
         n = 0;
@@ -109,6 +110,25 @@ module iw_chest_tb;
     rst_n = 1'b1;
   end
 
+  // a restart armed by a Y line follows, by a number of clocks, the next reference sum of its
+  // carrier into the measurement step (trigger 0) or the clock in which the engine takes the
+  // carrier's next reference job from the queue (trigger 1)
+  logic relative_armed = 1'b0;
+  logic relative_seen = 1'b0;
+  int relative_carrier;
+  int relative_epoch;
+  int relative_wait;
+  int relative_trigger;
+  logic relative_event;
+
+  assign relative_event = (relative_trigger == 0) ?
+      (dut.ref_sum.valid && (int'(dut.ref_sum.carrier) == relative_carrier)) :
+      (dut.job_pop && dut.job.ref_job && (int'(dut.job.carrier) == relative_carrier));
+
+  task automatic log_restart(input int carrier, input int new_epoch);
+    $fdisplay(log_file, "RESTART %0d %0d %0d %0d", cycle, carrier, new_epoch, 0);
+  endtask
+
   // drive on the falling edge
   always @(negedge clk) begin
     if (rst_n) begin
@@ -116,6 +136,20 @@ module iw_chest_tb;
       bin = '0;
       rsearch = '0;
       restart = '0;
+      if (relative_armed && !relative_seen && relative_event) begin
+        relative_seen = 1'b1;
+      end
+      if (relative_seen) begin
+        if (relative_wait == 0) begin
+          restart[relative_carrier] = 1'b1;
+          epoch[relative_carrier] = epoch_t'(relative_epoch);
+          log_restart(relative_carrier, relative_epoch);
+          relative_armed = 1'b0;
+          relative_seen = 1'b0;
+        end else begin
+          relative_wait--;
+        end
+      end
       while (have_event && kind != "E" && at <= cycle) begin
         case (kind)
           "B": begin
@@ -150,6 +184,15 @@ module iw_chest_tb;
           "X": begin
             restart[field[0]] = 1'b1;
             epoch[field[0]]   = epoch_t'(field[1]);
+            log_restart(field[0], field[1]);
+          end
+          "Y": begin
+            relative_armed = 1'b1;
+            relative_seen = 1'b0;
+            relative_carrier = field[0];
+            relative_epoch = field[1];
+            relative_wait = field[2];
+            relative_trigger = field[3];
           end
           default: ;
         endcase
@@ -176,9 +219,9 @@ module iw_chest_tb;
 
   always @(posedge clk) begin
     if (rst_n && re.valid) begin
-      $fdisplay(log_file, "RE %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
+      $fdisplay(log_file, "RE %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
                 re.tag.carrier, re.tag.epoch, re.tag.frame, re.tag.data_index, re.v, re.pilot,
-                re.tag.first, re.tag.last, y_re, y_im, h_re, h_im, re.noise_var);
+                re.tag.first, re.tag.last, y_re, y_im, h_re, h_im, re.noise_var, re.stale);
     end
     if (rst_n && meas.valid) begin
       $fdisplay(log_file, "MEAS %0d %0d %0d %0d %0d %0d", cycle, meas.carrier, meas.epoch,
