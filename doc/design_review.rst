@@ -261,6 +261,32 @@ the last column says otherwise.
        detection steps the whole rounded error, clipped to ±96. Reviewed
        again (K rows below).
      - ``make test-sync-unit`` and ``make test-top-random-reduced``
+   * - DR21
+     - The first data symbols of an acquisition are windowed from the
+       detection before R's timing measurement takes effect. On a noiseless
+       two-ray channel D0 and D1 started about 7 samples off, the echo left
+       set 1's range and the carrier reached -35.8 dB (random seed 186).
+       Early detections at 3 dB SNR put the channel up to about 80 samples
+       into the window.
+     - high
+     - iw_sync marks such windows (tag.uncorrected), and the estimator
+       interpolates them as if placed from R: pilots and grid are turned
+       X_n whole samples, and the estimate is turned back by the same X_n.
+       Reviewed again (L and F rows below).
+     - ``make test-chest-early``, ``make test-top-first-symbols``,
+       ``make test-top-random`` and ``make test-top-random-reduced``
+   * - DR22
+     - The stage-1 look-ahead loop constant was the exact square of a 14-bit
+       coefficient, about a dozen partial products and a 50-bit sum in a
+       one-clock loop. Two attempts left the loops 1.25 ns over the clock.
+     - high
+     - The halfband coefficients are chosen for short canonic-signed-digit
+       loop constants, the loop sum keeps six guard bits with the low digits
+       floored, synthesis maps at the slow corner with Kogge-Stone carries.
+       Reviewed again (L rows below).
+     - ``make synth-unit SYN_UNIT=fe``, ``make fe-filters``,
+       ``make test-fe-alias``, ``make test-fe-alias-chain`` and the fe
+       proofs of ``make formal``
 
 Review of the changes
 ---------------------
@@ -737,9 +763,9 @@ the RTL.
      - D0, and D1 when R's measurement comes late, are still windowed before
        the correction and miss -38 dB on a two-ray channel.
      - medium
-     - None. Turning their pilots and data by R's measured error before the
-       frequency interpolation would remove it. Listed in the known issues.
-     - ``make test-top-random`` (seed 186)
+     - Fixed by DR21: their pilots and grid are turned by R's measured
+       error before the frequency interpolation.
+     - ``make test-top-random`` (seed 186), ``make test-top-first-symbols``
    * - K6
      - With the integer offset applied as a bin shift, a step adds a
        common phase that the frequency loop could see as a jump.
@@ -768,3 +794,116 @@ the RTL.
        which still bounds the backlog, but the proof does not state this
        case.
      - none
+
+Seventh review: first data symbols and look-ahead loop constants
+----------------------------------------------------------------
+
+Two rules changed after the sixth review: the windows placed before R's
+correction (DR21) and the stage-1 loop arithmetic (DR22). One reviewer read
+only the requirements and the changed plan, and worked cases through it with a
+numerical model of its own. The reviewer's model assumed a section form and
+coefficients of its own choosing, so its figures are not those of the design.
+Each finding was then checked against the specification and the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - L1
+     - If each shifted digit of a^2 is truncated to the loop width on its
+       own, zero input leaves small values fixed (with a^2 = 0.853 every
+       magnitude up to 7 is a fixed point), which is a limit cycle.
+     - medium
+     - None needed. The loop keeps six guard bits, floors only the digits
+       below the guard grid, and truncates the whole sum toward zero once.
+       Decay holds when C^2 2^G + k 2^28 <= 2^(28+G), which every loop meets
+       (front-end chapter, Allpass sections).
+     - ``make formal-fe-decay``
+   * - L2
+     - A look-ahead to a^4 puts the loop noise peak at one eighth of the
+       stage-1 rate, inside the bandpass band, and needs more guard bits than
+       a total-power budget predicts.
+     - medium
+     - None needed. The a^4 form was not built.
+     - none
+   * - L3
+     - A tone at a multiple of one eighth of the rate puts all loop rounding
+       error on the alias bin, so a white-noise budget can choose too few
+       guard bits.
+     - low
+     - None needed. The guard bits come from the decay condition, not from
+       the noise budget, and the alias attenuation of every stage choice and
+       chain is measured through the RTL.
+     - ``make test-fe-alias``, ``make test-fe-alias-chain``
+   * - L4
+     - With a register inside an a^4 loop, equality with the serial form
+       from any state is false.
+     - low
+     - None needed. The a^4 form was not built.
+     - none
+   * - F1
+     - Turning pilots and grid to R's placement leaves the stored bins in
+       the detection's placement, so the equalizer would see a phase ramp.
+     - high
+     - None needed. The estimate is turned back by the same X_n after the
+       frequency interpolation, so it belongs to the stored bins.
+     - ``make test-chest-early``, ``make test-top-first-symbols``
+   * - F2
+     - R is windowed before its own correction, so its pilots and its
+       continual-pilot values carry the same error.
+     - high
+     - None needed. Pilots from R are turned by the tracked-offset
+       difference to the target's placement, like every other pilot. R and
+       D0 share the detection's placement, so the loop increment between
+       them is not affected.
+     - ``make test-chest-early``, ``make test-top-first-symbols``
+   * - F3
+     - Which symbols are windowed before the correction depends on the other
+       carriers' transform waits, so a rule by position fails.
+     - medium
+     - None needed. The framer marks each window in its tag
+       (tag.uncorrected), so the rule does not depend on position.
+     - ``make test-chest-early`` (tail jobs after the next R),
+       ``make test-top-first-symbols``
+   * - F4
+     - The framer applies whole samples, so turning by a measured error with
+       a fraction would leave turned and corrected symbols apart.
+     - medium
+     - None needed. X_n is a whole number, and the pilots are turned by the
+       full tracked-offset difference with its fraction.
+     - ``make test-chest-early``
+   * - F5
+     - The continual-pilot measurements see a step of X_n samples between
+       the last uncorrected and the first corrected symbol.
+     - medium
+     - None needed. The step is the framer's own, enters the tracked offset
+       through the window offset, and is removed from the measurements like
+       any other step (K7).
+     - ``make test-top-window-step``, ``make test-top-random``
+   * - F6
+     - A failed R search in acquire would leave D0 of the failed attempt in
+       the pipeline under the same epoch.
+     - medium
+     - None needed. A failed R search in acquire pulses restart_req, which
+       restarts the carrier with a new epoch (synchronization chapter).
+     - ``make test-chest-rfail``, ``make test-sync-unit``
+   * - F7
+     - A step shortens one period below 4,604 clocks, which the buffer and
+       scheduler argument assumes.
+     - low
+     - None. The step is clipped to ±96 samples, which keeps each period at
+       4,224 clocks or more. The scheduler proof does not state the short
+       period (K9).
+     - none
+   * - F8
+     - If the turn also applied in track, it would act together with the
+       timing loop.
+     - low
+     - None needed. Only windows placed after a detection and before the
+       first R's correction are marked.
+     - ``make test-top-sco-floor``
