@@ -7,6 +7,10 @@ vectors are generated again from the case, and the double-precision receiver
 (float_rx) and the receiver with exact timing and channel (ideal_rx) run on
 them. Only the first signal of each carrier is compared.
 
+--ref-delay enters R's correction that many symbols after R instead of two, the
+shortest delay of the synchronization chapter, so that the uncorrected windows
+of the receiver can be matched with those of the design (data_start events).
+
 --front-end-models runs the double-precision receiver once more on the output
 of the bit-exact front-end and DDC models at each of the four decimation
 phases, and prints how close each comes to the design symbol by symbol. The
@@ -118,7 +122,7 @@ def front_end_models(carrier, seg, design, first):
               f"difference to the design median {np.median(diffs):.1f} worst {worst:.1f} dB")
 
 
-def compare(case, folder, only=None, models=False):
+def compare(case, folder, only=None, models=False, ref_delay=2):
     expected = dict(np.load(os.path.join(folder, "expected.npz")))
     symbols = check.split_symbols(check.read_axis(os.path.join(folder, "axis.txt")))
     samples, _ = gen.build(case)
@@ -136,20 +140,22 @@ def compare(case, folder, only=None, models=False):
         design = design_profile([s for s in symbols if s.carrier == cid
                                  and (len(segs) == 1 or s.cycle < segs[1]["clock_from"])], seg)
         model = Profile()
-        found, _ = float_rx.run_carrier(samples, carrier)
+        found, _ = float_rx.run_carrier(samples, carrier, ref_delay=ref_delay)
+        shifts = {}
         for sym in found:
             if sym.frame < len(seg["values"]):
                 model.add(sym.frame, sym.index, sym.values, seg)
+                shifts[(sym.frame, sym.index)] = sym.correction
         floor, per_symbol = ideal_rx.evm(samples, carrier, seg["values"], seg["pilot"])
         ideal = {(f, m): e for f, m, e in per_symbol}
 
         print(f"carrier {cid}: EVM design {design.total():.2f} dB, double precision "
               f"{model.total():.2f} dB, ideal {floor:.2f} dB")
-        print("  frame index   design   double    ideal")
+        print("  frame index   design   double    ideal  x_n")
         for key in sorted(set(design.symbols) | set(model.symbols)):
             row = [design.symbols.get(key), model.symbols.get(key), ideal.get(key)]
             text = " ".join(f"{v:8.2f}" if v is not None else "       -" for v in row)
-            print(f"  {key[0]:5d} {key[1]:5d} {text}")
+            print(f"  {key[0]:5d} {key[1]:5d} {text} {shifts.get(key, 0):4d}")
         for low, high in BANDS:
             print(f"MEASURED band_evm_db carrier {cid} v {low}-{high - 1} design {design.band(low, high):.2f} "
                   f"double {model.band(low, high):.2f}")
@@ -164,9 +170,11 @@ def main(argv=None):
     parser.add_argument("--dir", required=True)
     parser.add_argument("--carrier", type=int)
     parser.add_argument("--front-end-models", action="store_true")
+    parser.add_argument("--ref-delay", type=int, default=2,
+                        help="symbols from R to the period that carries its correction")
     args = parser.parse_args(argv)
     case = cases.load(args.case)
-    return compare(case, args.dir, args.carrier, args.front_end_models)
+    return compare(case, args.dir, args.carrier, args.front_end_models, args.ref_delay)
 
 
 if __name__ == "__main__":

@@ -18,6 +18,11 @@ REF_LEAD_EXTRA = 24
 REF_LEAD_ENTERED = 16
 STEP_COARSE = 12
 STEP_MAX = 96
+RSEARCH_MARGIN = 2.0
+DELAY_LIMIT = 128.0
+# an R that fails in acquire restarts the carrier about this many samples after R's window ends:
+# the framer's 1,024 samples, R's wait and transform, and the DDC settling
+RESTART_AFTER_R = 2048
 
 
 # front end
@@ -113,8 +118,11 @@ class Symbol:
 
 class FloatRx:
     def __init__(self, n_data, interp_set=1, freq_kp=15, freq_ki=4, time_kp=2, time_ki=6,
-                 det_threshold=cases.DEFAULT_CFG["det_threshold"]):
+                 det_threshold=cases.DEFAULT_CFG["det_threshold"], ref_delay=2):
         self.n_data = n_data
+        # slots from R to the period whose step carries R's correction; 2 is the shortest that
+        # the synchronization chapter allows
+        self.ref_delay = ref_delay
         self.threshold = det_threshold / 65536
         self.interp = interp_matrix(interp_set)
 
@@ -130,10 +138,23 @@ class FloatRx:
         self.windows = []
 
     def run(self, r, restart=0):
+        # an R that fails in acquire restarts the carrier, and none of that acquisition's symbols
+        # leaves
+        while True:
+            stored = self.acquire(r, restart)
+            if stored is None:
+                return []
+            if stored[0] == "restart":
+                restart = stored[1]
+                continue
+            return self.equalize(stored)
+
+    def acquire(self, r, restart):
         # the detection rule of the synchronization chapter
         found = detection.detect(r, restart, self.threshold)
+        self.windows = []
         if found is None:
-            return []
+            return None
         start, frac = found
         word_frac = frac / wf.FFT_N
         freq_int = 0.0
@@ -155,8 +176,12 @@ class FloatRx:
         pending = []
         step = 0
         settle = False
+        # tag.uncorrected: from the first R's window until a correction from R has been entered
+        awaiting = False
+        self.entries = []
         while pos + wf.SYM_LEN + 2 < len(r):
             kind = slot % (self.n_data + 2)
+            uncorrected = awaiting
             n = np.arange(wf.SYM_LEN)
             rot = r[pos:pos + wf.SYM_LEN] * np.exp(-1j * (theta + 2 * np.pi * freq * n))
             period_freq = freq
@@ -169,31 +194,42 @@ class FloatRx:
                 return bins[(np.asarray(v) - wf.DC + shift) % wf.FFT_N]
 
             if kind == 1:
+                shift, ratio = integer_search(lambda v: y_at(v, q))
+                self.trace.append(("rsearch", shift, ratio))
                 if slot == 1:
-                    shift, ratio = integer_search(lambda v: y_at(v, q))
+                    if ratio < RSEARCH_MARGIN:
+                        self.trace.append(("restart", frame))
+                        return ("restart", pos + wf.CP_LEN - WINDOW_ADVANCE + wf.FFT_N + RESTART_AFTER_R)
+                    passed = True
                     q += shift
-                    self.trace.append(("rsearch", shift, ratio))
                     tau += REF_LEAD_ENTERED
                     jump += REF_LEAD_ENTERED
                     w_off = jump - tau
+                    awaiting = True
+                else:
+                    # in track candidate 0 must win with the margin
+                    passed = shift == 0 and ratio >= RSEARCH_MARGIN
                 tau_ref = tau
                 y = y_at(wf.V, q)
                 stored.append({"kind": "R", "y": y, "w": w_off, "frame": frame, "q": q,
-                               "x": zc, "cycle": pos * 4})
+                               "x": zc, "cycle": pos * 4, "passed": passed})
 
-                # every R corrects the delay estimate
-                g = y[GRID_V] * np.conj(zc[GRID_V])
-                slope = np.angle(np.sum(g[1:] * np.conj(g[:-1]))) / (2 * np.pi)
-                window_pos = slope * wf.FFT_N / 3
-                pending.append((slot + 2, ("ref", -WINDOW_ADVANCE - window_pos - tau_ref,
-                                           slot == 1)))
-                self.trace.append(("ref_delay", window_pos))
+                # every passed R corrects the delay estimate and leaves its placement for the
+                # windows of its frame that were placed before the correction
+                if passed:
+                    g = y[GRID_V] * np.conj(zc[GRID_V])
+                    slope = np.angle(np.sum(g[1:] * np.conj(g[:-1]))) / (2 * np.pi)
+                    window_pos = min(max(slope * wf.FFT_N / 3, -DELAY_LIMIT), DELAY_LIMIT - 1 / 256)
+                    pending.append((slot + self.ref_delay, ("ref", -WINDOW_ADVANCE - window_pos - tau_ref,
+                                                            slot == 1)))
+                    self.entries.append((slot + 1, frame, w_off - window_pos - WINDOW_ADVANCE))
+                    self.trace.append(("ref_delay", window_pos))
             elif kind >= 2:
                 m = kind - 2
                 y = y_at(wf.V, q)
                 x = np.where(wf.pilot_mask(m), pilots, 0)
                 stored.append({"kind": "D", "m": m, "y": y, "w": w_off, "frame": frame, "q": q,
-                               "x": x, "cycle": pos * 4, "slot": slot})
+                               "x": x, "cycle": pos * 4, "slot": slot, "uncorrected": uncorrected})
                 meas = self.measure(stored)
                 if meas is not None:
                     pending.append((slot + 2, meas))
@@ -204,6 +240,7 @@ class FloatRx:
                     tau += meas[1]
                     jump += meas[1]
                     settle = settle or meas[2]
+                    awaiting = False
                     continue
                 inc, delay = meas
                 u = 1.125 * inc / (2 * np.pi) / wf.SYM_LEN
@@ -231,12 +268,13 @@ class FloatRx:
             slot += 1
             if kind == self.n_data + 1:
                 frame += 1
-        return self.equalize(stored)
+        return stored
 
     def measure(self, stored):
         cur = stored[-1]
         prev = stored[-2] if len(stored) > 1 else None
-        if prev is None or prev["frame"] != cur["frame"]:
+        # a failed R leaves D0 without a previous symbol
+        if prev is None or prev["frame"] != cur["frame"] or not prev.get("passed", True):
             cur["phi"] = 0.0
             cur["t"] = cur["w"]
             return None
@@ -276,17 +314,32 @@ class FloatRx:
                 noise_avg = s["noise"] if noise_avg is None else noise_avg + (s["noise"] - noise_avg) / 16
             s["noise_avg"] = noise_avg
         for frame, syms in sorted(by_frame.items()):
-            ref = next((s for s in syms if s["kind"] == "R"), None)
+            ref = next((s for s in syms if s["kind"] == "R" and s["passed"]), None)
             data = {s["m"]: s for s in syms if s["kind"] == "D"}
             for m, sym in sorted(data.items()):
-                grid = self.grid(sym, m, ref, data)
-                h = self.interp @ grid
+                shift = self.window_correction(sym)
+                grid = self.grid(sym, m, ref, data, shift)
+                h = (self.interp @ grid) * np.exp(-2j * np.pi * shift * K / wf.FFT_N)
                 y = sym["y"]
                 sigma = sym["noise_avg"] if sym["noise_avg"] is not None else 0.0
                 x = y * np.conj(h) / (np.abs(h) ** 2 + sigma)
                 out.append(Symbol(frame, m, x[wf.ACTIVE], sym["cycle"]))
                 out[-1].slot = sym["slot"]
+                out[-1].correction = shift
         return out
+
+    def window_correction(self, sym):
+        """Whole samples X_n by which an uncorrected window is interpolated as if placed from R."""
+        if not sym["uncorrected"]:
+            return 0
+
+        # the job is triggered when the symbol three positions on has been written
+        trigger = sym["slot"] + 3
+        made = [e for e in self.entries if e[1] % 2 == sym["frame"] % 2 and e[0] <= trigger]
+        if not made or made[-1][1] != sym["frame"]:
+            return 0
+        diff = made[-1][2] - sym["t"] + 0.5
+        return int(np.floor((diff + 128) % 256 - 128))
 
     def pilot_estimate(self, sym, m_src, ref, data):
         if m_src < 0:
@@ -299,7 +352,7 @@ class FloatRx:
             return None
         return src["y"][GRID_V] / wf.pilot_values()[GRID_V], src
 
-    def grid(self, sym, m, ref, data):
+    def grid(self, sym, m, ref, data, shift=0):
         out = np.zeros(256, complex)
         phase = np.arange(256) % 4
         for r in range(4):
@@ -317,17 +370,18 @@ class FloatRx:
                 if est is None or weight == 0:
                     continue
                 values, src = est
-                turn = (sym["phi"] - src["phi"]) + GRID_K[sel] * (sym["t"] - src["t"]) / wf.FFT_N * 2 * np.pi
+                turn = (sym["phi"] - src["phi"]) + GRID_K[sel] * (sym["t"] + shift - src["t"]) / wf.FFT_N * 2 * np.pi
                 acc += weight * values[sel] * np.exp(1j * turn)
             out[sel] = acc
         return out
 
 
-def run_carrier(samples, seg, interp_set=None, frontend="ideal", restart_clock=None):
+def run_carrier(samples, seg, interp_set=None, frontend="ideal", restart_clock=None, ref_delay=2):
     """Symbols of one carrier; after a restart clock the receiver starts again from zero."""
     r, _ = baseband(samples.astype(float), seg["center_hz"], frontend)
     rx = FloatRx(seg["n_data"], seg["interp_set"] if interp_set is None else interp_set,
-                 seg["freq_kp"], seg["freq_ki"], seg["time_kp"], seg["time_ki"], seg["det_threshold"])
+                 seg["freq_kp"], seg["freq_ki"], seg["time_kp"], seg["time_ki"], seg["det_threshold"],
+                 ref_delay)
     if restart_clock is None:
         return rx.run(r), rx
     return rx.run(r, restart_clock // (cases.CLOCKS_PER_SYMBOL // wf.SYM_LEN)), rx
@@ -388,7 +442,7 @@ def main(argv=None):
                      carrier["time_kp"], carrier["time_ki"], carrier["det_threshold"])
         symbols = rx.run(r)
         errors, since = window_errors(rx, carrier, delay)
-        print(f"carrier {carrier['id']}: slot frame m window_error_samples slots_since_slip evm_db")
+        print(f"carrier {carrier['id']}: slot frame m window_error_samples slots_since_slip x_n evm_db")
         by_index = {}
         for sym in symbols:
             if sym.frame >= len(seg["values"]):
@@ -398,7 +452,7 @@ def main(argv=None):
             evm = 10 * np.log10(np.sum(np.abs(sym.values[data] - ref[data]) ** 2) / np.sum(np.abs(ref[data]) ** 2))
             by_index.setdefault(sym.index, []).append(evm)
             print(f"  {sym.slot:5d} {sym.frame:4d} {sym.index:3d} {errors[sym.slot]:8.3f} "
-                  f"{since[sym.slot]:4d} {evm:7.2f}")
+                  f"{since[sym.slot]:4d} {sym.correction:4d} {evm:7.2f}")
         for m, values in sorted(by_index.items()):
             print(f"MEASURED float_evm_db_by_index carrier {carrier['id']} m {m} {np.mean(values):.2f}")
 
