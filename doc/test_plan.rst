@@ -169,6 +169,105 @@ receivers (seed 2 simulates for 11 of its 43 s).
      - 1,291 s, 16 to 89 s per seed, and 249 and 289 s for seeds 30 and
        21, whose single frame holds 252 data symbols
 
+Double-precision receiver
+-------------------------
+
+The double-precision receiver (iwmodel.float_rx) is the reference of the
+0.3 dB margin and of the per-symbol figures of ``python -m iwmodel.compare``.
+It detects S, frames, checks R and runs the loops as the synchronization
+chapter states. It enters R's correction two symbols after R, the shortest
+delay that the chapter allows, so only D0 of the first frame after a
+detection is windowed before that correction. The receiver marks the symbols
+that tag.uncorrected marks in the design and interpolates them as the channel
+estimator chapter (Windows placed before R's correction) states. Every passed
+R leaves the placement P = T_R - D_R - 16 samples for its frame, with D_R
+saturated to the 16-bit delay field. An uncorrected symbol is interpolated
+as if its window lay X = floor(P - T + 1/2) samples later, the difference
+wrapped to -128 .. 127 samples, by turning both pilots of every grid position
+by X before the frequency interpolation and the estimate back by X after it.
+A failed R check in track leaves no placement, no correction of the loop and
+no reference pilots. A failed R search in acquire restarts the receiver about
+2,048 samples after R's window ends, and no symbol of that acquisition is
+used. The option --ref-delay of iwmodel.compare enters R's correction later,
+so that the receiver's uncorrected symbols can be matched with the design's.
+
+Before this rule the receiver interpolated every symbol from its own window.
+The figures below are the receiver's EVM before and after the rule and the
+design's on RTL that does not have the rule yet (iwmodel.compare on the case
+folders of the listed targets).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Target, case, carrier
+     - D0 of frame 0, before / after / design
+     - Carrier EVM, before / after / design
+     - Result
+   * - ``make test-top-first-symbols``, carrier 1 (S 30 late)
+     - -29.94 / -48.55 / -30.06 dB
+     - -42.76 / -49.46 / -42.74 dB
+     - fails, as before
+   * - ``make test-top-first-symbols``, carrier 2 (S 30 early)
+     - -4.49 / -41.81 / -4.55 dB
+     - -18.30 / -45.33 / -18.35 dB
+     - fails, as before
+   * - ``make test-top-first-symbols``, carrier 3 (S 60 early)
+     - +23.50 / -42.32 / +15.65 dB
+     - +9.70 / -45.83 / +1.85 dB
+     - fails, as before
+   * - ``make test-top-first-symbols``, carrier 0 (S 72 late)
+     - -46.33 / -45.48 / -46.35 dB
+     - -47.85 / -47.80 / -48.70 dB
+     - passes
+   * - ``make test-top-random``, seed 186, carrier 1
+     - -26.68 / -38.66 / -27.87 dB
+     - -37.14 / -42.04 / -35.79 dB
+     - fails, as before
+   * - ``make test-top-random``, seed 6, carrier 2
+     - -27.99 / -38.59 / -26.56 dB
+     - -37.79 / -41.37 / -36.28 dB
+     - fails, as before, now by 5.09 dB against the 0.3 dB margin
+   * - ``make test-top-random``, seed 77, carrier 3
+     - -27.46 / -38.64 / -27.24 dB
+     - -40.96 / -44.50 / -41.01 dB
+     - passes (noiseless, no margin)
+   * - ``make test-top-random``, seed 144, carrier 2
+     - -27.59 / -39.13 / -27.74 dB
+     - -42.45 / -45.70 / -42.47 dB
+     - passes (noiseless, no margin)
+   * - ``make test-top-random``, seed 80, carrier 2
+     - -34.06 / -37.43 / -34.41 dB
+     - -39.20 / -39.71 / -39.07 dB
+     - passes (noiseless, no margin)
+   * - ``make test-top-random-reduced``, seed186_three, carrier 1
+     - -26.68 / -38.69 / -27.84 dB
+     - -37.15 / -42.07 / -35.78 dB
+     - fails, as before
+   * - ``make test-top-random-reduced``, seed59_restart, carrier 0
+     - -27.28 / -38.58 / -26.50 dB
+     - -37.30 / -41.40 / -36.31 dB
+     - fails, as before
+   * - ``make test-top-random-reduced``, seed6_sco, carrier 2
+     - -27.99 / -38.61 / -26.57 dB
+     - -33.00 / -38.96 / -31.79 dB
+     - fails, as before, now by 7.17 dB against the 0.3 dB margin
+   * - ``make test-top-snr30``, carrier 0
+     - -26.66 / -26.64 / -26.76 dB
+     - -26.76 / -26.76 / -26.80 dB
+     - passes
+
+The design enters R's correction one period later than the receiver on
+seeds 186 and 80 (its D1 of frame 0 is -27.98 and -34.41 dB). With
+--ref-delay 3 the receiver's D1 is uncorrected too and reaches -38.29 and
+-37.41 dB, against -38.20 and -37.18 dB when it is windowed after the
+correction. On the other carriers of the eight seeds the receiver's carrier
+EVM moved by 0.12 dB or less. Its D0 of frame 0 got worse on the two-ray
+carriers 0 and 1 of seed 6 with set 3, from -37.76 and -38.04 dB to -37.01
+and -37.42 dB. R's measurement is a phase slope that the echo pulls later,
+so a symbol interpolated as if placed from it sees the first path earlier
+than 16 samples.
+
 Corner cases of the requirements
 --------------------------------
 
