@@ -175,7 +175,8 @@ Double-precision receiver
 The double-precision receiver (iwmodel.float_rx) is the reference of the
 0.3 dB margin and of the per-symbol figures of ``python -m iwmodel.compare``.
 It detects S, frames, checks R and runs the loops as the synchronization
-chapter states. It enters R's correction two symbols after R, the shortest
+chapter states, without the S check in track, the failure count and the loss
+of lock. It enters R's correction two symbols after R, the shortest
 delay that the chapter allows, so only D0 of the first frame after a
 detection is windowed before that correction. The receiver marks the symbols
 that tag.uncorrected marks in the design and interpolates them as the channel
