@@ -391,7 +391,8 @@ theta of both pilots of every grid position and the turn back after the
 frequency interpolation, and nothing else: the stored bins, the pilot table,
 the continual-pilot measurements and meas_o do not change.
 
-A restart clears both entries of the carrier. A failed R search in acquire
+A restart clears both entries of the carrier, including an entry made in
+the clock of the restart. A failed R search in acquire
 restarts the carrier, so no window of that acquisition is turned. A failed R
 check in track leaves no entry for its frame, and an uncorrected symbol of
 that frame, which exists only when the first R's correction has not been

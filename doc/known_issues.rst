@@ -15,49 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``make test-top-random`` fails
-     - Two of the eight seeds miss on one carrier each, both on the two-ray
-       channel without noise. Seed 186, carrier 1 (set 1, three carriers
-       with aligned starts) reaches -35.79 dB against -38 dB. D0 of frame 0
-       is windowed before R's correction, about 7 samples early on this
-       channel, so the echo lies outside set 1's range. D1 of frame 0 is
-       windowed before it too, because the design enters R's measurement
-       one period later than the double-precision receiver, which enters it
-       at the shortest delay that the synchronization chapter allows.
-       Without frame 0's D0 and D1 the carrier reaches -41.58 dB, and D2,
-       which takes D1's pilots, is the only other symbol above -38 dB
-       (-37.34 dB). The double-precision receiver interpolates such windows
-       as if placed from R (channel estimator chapter, Windows placed before
-       R's correction), which the RTL of this landing does not do yet, and
-       reaches -42.04 dB with D0 at -38.66 dB. Entering R's measurement one
-       period later, as the design does (``python -m iwmodel.compare
-       --ref-delay 3``), it gives D1 -38.29 dB, where the design gives
-       -27.98 dB. Seed 6, carrier 2 (5.41 ppm, set 1) reaches -36.28 dB
-       against the double-precision receiver's -41.37 dB and its 0.3 dB
-       margin, for the reason given under
-       ``make test-top-random-seed6-sco``. Tags, order, lost symbols and
-       counters pass for every seed.
-   * - ``make test-top-random-seed6-sco`` fails
-     - Carrier 2 of seed 6 alone over one frame reaches -31.79 dB against
-       the double-precision receiver's -38.96 dB. The excess is in D0
-       (-26.57 dB against -38.61 dB), which is windowed before R's
-       correction with the echo outside set 1's range. The receiver
-       interpolates it as if placed from R (channel estimator chapter,
-       Windows placed before R's correction), which the RTL of this landing
-       does not do yet. D1 to D3 are within 0.5 dB. Before that rule the
-       receiver reached -33.00 dB with D0 at -27.99 dB, and the 1.2 dB that
-       the design missed by then came from the receiver's ideal front end,
-       whose delay differs by a fraction of a sample and placed R and D0
-       one sample later than the design. Run on the output of the bit-exact
-       front-end and DDC models at carrier 2's decimation phase
-       (``python -m iwmodel.compare --front-end-models``), that receiver
-       reached -31.86 dB, and every data symbol differed from the design's
-       by -51.6 dB or less. The interface chapter does not give the
-       decimation phase of a carrier at the top level, so the reference
-       cannot use the front-end models without taking the phase from the
-       design. The data_start events show the design's steps: 4,652 clocks
-       from D0 to D1 (a step of 11 samples, as in both receivers) and, over
-       four frames, 4,612 clocks from D0 to D1 of frame 1 (one slip).
    * - ``make synth`` fails
      - Outside CI. On the RTL at the start of this landing, synthesis of the
        full design finished, but its memory check stops the target:
@@ -65,13 +22,6 @@ Failing tests
        clock) are left in flops above the 4,096-bit rule. iw_ddc did not
        change in this landing. The timing step, started by hand on the same
        netlist, had not finished when this landed.
-   * - ``make test-top-random-reduced`` fails
-     - Outside CI. The cut-down cases seed186_three (carrier 1, -35.78 dB,
-       double-precision receiver -42.07 dB) and seed59_restart (carrier 0,
-       -36.31 dB, receiver -41.40 dB) miss -38 dB in D0 and D1 of the first
-       frame after acquisition, for the reason given under
-       ``make test-top-random``, and seed6_sco misses for the reason given
-       under ``make test-top-random-seed6-sco``.
    * - ``make test-top-random-more`` fails
      - Outside CI. Seven of the 21 seeds miss. In seeds 19, 53, 59, 94 and
        96 each miss is a noiseless two-ray carrier with set 1 in a seed with
@@ -91,23 +41,6 @@ Failing tests
        explain it. The margin is given for 30 dB SNR, where such an error
        adds 0.03 dB, and the random cases apply it unchanged to noiseless
        carriers with a clock offset.
-   * - ``make test-top-first-symbols`` fails
-     - D0 of frame 0 misses -38 dB on three of the four two-ray carriers,
-       at -30.06 dB with the first S sent 30 samples late (carrier 1),
-       -4.55 dB with it sent 30 samples early (carrier 2) and +15.65 dB with
-       it sent 60 samples early (carrier 3). These windows are placed from
-       the detection alone, 21, 52 and 82 samples before the useful part in
-       the double-precision receiver, so the channel reaches past set 1's
-       range of 0 to 40 samples until R's measurement moves the window. The
-       double-precision receiver interpolates them as if placed from R
-       (channel estimator chapter, Windows placed before R's correction),
-       which the RTL of this landing does not do yet, and reaches -48.55,
-       -41.81 and -42.32 dB on the same symbols, where it reached -29.94,
-       -4.49 and +23.50 dB before that rule (``python -m iwmodel.compare``
-       on the case). Every later
-       symbol meets -38 dB, and so does every symbol of the carrier whose S
-       is sent 72 samples late, with its D0 window 4 samples before the
-       useful part (worst -45.93 dB).
    * - ``make test-top-sco-sets`` fails
      - At ±50 ppm interpolation sets 0, 2 and 3 miss the 1 dB margin over
        the receiver with exact timing (synchronization chapter, Sampling
