@@ -1,17 +1,20 @@
 # shared by make synth (full design) and make pnr (one unit at a time)
 IW_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export IW_ROOT
 
 export PLATFORM = ihp-sg13g2
 export IW_TOP ?= iw_ofdm_rx
 export DESIGN_NAME = $(IW_TOP)
 export DESIGN_NICKNAME = $(IW_TOP)
 
-# file list, expanded from the simulation .f files; layouts read a snapshot of rtl/ in IW_SRC
+# file list, expanded from the simulation .f files; layouts read a snapshot of rtl/ in IW_SRC, and
+# a unit alone reads its own list (the top's without the other units)
 IW_SRC ?= $(IW_ROOT)
+IW_FILELIST ?= $(IW_SRC)/rtl/iw_ofdm_rx.f
 iw_flist = $(shell sed -e 's|$${IW_ROOT}|$(IW_SRC)|g' -e '/^+incdir+/d' $(1))
 iw_expand = $(if $(1),$(if $(filter -f,$(firstword $(1))),$(call iw_expand,$(call iw_flist,$(word 2,$(1)))) $(call iw_expand,$(wordlist 3,$(words $(1)),$(1))),$(firstword $(1)) $(call iw_expand,$(wordlist 2,$(words $(1)),$(1)))))
 
-export VERILOG_FILES = $(strip $(call iw_expand,$(call iw_flist,$(IW_SRC)/rtl/iw_ofdm_rx.f)))
+export VERILOG_FILES = $(strip $(call iw_expand,$(call iw_flist,$(IW_FILELIST))))
 export VERILOG_INCLUDE_DIRS = $(IW_SRC)/rtl
 export VERILOG_DEFINES = -D IW_SRAM_MACROS -D IW_NO_ASSERT
 export SDC_FILE = $(IW_ROOT)/syn/constraint.sdc
@@ -19,6 +22,10 @@ export SDC_FILE = $(IW_ROOT)/syn/constraint.sdc
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+
+# every carry as a Kogge-Stone prefix; Yosys alone builds Brent-Kung, which left the stage-1
+# look-ahead loops 0.5 ns slower
+export SYNTH_OPERATIONS_ARGS = -extra-map +/choices/kogge-stone.v
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
 
