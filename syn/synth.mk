@@ -36,14 +36,70 @@ iw_timing = IW_REPORT=$(3) IW_STAGE=$(2) $(1) RUN_SCRIPT=$(IW_ROOT)/syn/timing.t
     grep -q '^RESULT ' $(4) || tail -20 $(4); echo "RESULT $(5) FAIL timing"; exit 1; \
   fi
 
-# full design with the SRAM macros, timed at the slow corner
+# Full design, bottom up: every unit is synthesized alone with its default parameters (the netlist
+# of make synth-unit, reused while the hash of its inputs matches), the top's own logic with the
+# units as black boxes, and the linked netlist is timed whole.
+SYN_TOP_ORFS = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
+  DESIGN_CONFIG=$(IW_ROOT)/syn/config.mk WORK_HOME=$(SYN_BUILD)/top/orfs FLOW_VARIANT=top \
+  SYNTH_HIERARCHICAL=0 SYNTH_CANONICALIZE_TCL=$(IW_ROOT)/syn/blackbox.tcl \
+  SYNTH_BLACKBOXES='$(foreach unit,$(IW_UNITS),iw_$(unit))'
+SYN_TOP_RESULTS = $(SYN_BUILD)/top/orfs/results/ihp-sg13g2/iw_ofdm_rx/top
+SYN_FULL_RESULTS = $(SYN_BUILD)/orfs/results/ihp-sg13g2/iw_ofdm_rx/full
+SYN_FULL_ORFS = $(SYN_ORFS) SYNTH_NETLIST_FILES=$(SYN_BUILD)/iw_ofdm_rx_linked.v
+IW_UNITS = fe ddc sync fft chest eq csr
+syn_unit_results = $(SYN_BUILD)/unit_$(1)/orfs/results/ihp-sg13g2/iw_$(1)/$(1)
+
 synth: flow-home
-	mkdir -p $(SYN_BUILD)
-	rm -f $(SYN_BUILD)/orfs/results/ihp-sg13g2/iw_ofdm_rx/full/1_*
-	$(SYN_ORFS) synth > $(SYN_BUILD)/synth.log 2>&1 || \
-	  (tail -40 $(SYN_BUILD)/synth.log; echo "RESULT synth FAIL yosys"; exit 1)
-	python3 $(IW_ROOT)/syn/ram_check.py $(SYN_BUILD)/orfs/results/ihp-sg13g2/iw_ofdm_rx/full/mem.json
-	@$(call iw_timing,$(SYN_ORFS),synth,$(SYN_BUILD)/synth_report.txt,$(SYN_BUILD)/timing.log,synth)
+	mkdir -p $(SYN_BUILD)/inputs
+	@for unit in $(IW_UNITS); do \
+	  dir=$(SYN_BUILD)/unit_$$unit; \
+	  python3 $(IW_ROOT)/syn/units.py flist $(IW_ROOT)/rtl/iw_ofdm_rx.f $$unit \
+	    > $(SYN_BUILD)/inputs/$$unit.f || exit 1; \
+	  python3 $(IW_ROOT)/syn/units.py hash --src $(IW_ROOT) --flist $(SYN_BUILD)/inputs/$$unit.f \
+	    --top iw_$$unit > $(SYN_BUILD)/inputs/$$unit.sha256 || exit 1; \
+	  if [ -f $$dir/inputs.sha256 ] && [ -f $$dir/orfs/results/ihp-sg13g2/iw_$$unit/$$unit/1_2_yosys.v ] \
+	      && cmp -s $$dir/inputs.sha256 $(SYN_BUILD)/inputs/$$unit.sha256; then \
+	    echo "MEASURED synth unit iw_$$unit reused, inputs $$(cut -c1-12 $$dir/inputs.sha256)"; \
+	  else \
+	    echo "MEASURED synth unit iw_$$unit synthesized, inputs $$(cut -c1-12 $(SYN_BUILD)/inputs/$$unit.sha256)"; \
+	    $(MAKE) --no-print-directory synth-unit-netlist SYN_UNIT=$$unit SYN_TOP=iw_$$unit SYN_PARAMS= \
+	      SYN_NAME=$$unit || { echo "RESULT synth FAIL unit iw_$$unit"; exit 1; }; \
+	    cmp -s $$dir/inputs.sha256 $(SYN_BUILD)/inputs/$$unit.sha256 || \
+	      { echo "RESULT synth FAIL iw_$$unit changed while it was synthesized"; exit 1; }; \
+	  fi; \
+	  python3 $(IW_ROOT)/syn/units.py usage $$dir/yosys.time "synth unit iw_$$unit synthesis" || exit 1; \
+	done
+	rm -rf $(SYN_BUILD)/top
+	mkdir -p $(SYN_BUILD)/top
+	/usr/bin/time -v -o $(SYN_BUILD)/top/yosys.time $(SYN_TOP_ORFS) $(SYN_TOP_RESULTS)/1_2_yosys.v \
+	  > $(SYN_BUILD)/top.log 2>&1 || \
+	  (grep -E '^(MEASURED|RESULT|ERROR)' $(SYN_BUILD)/top.log; tail -20 $(SYN_BUILD)/top.log; \
+	   echo "RESULT synth FAIL yosys on the top with black-box units"; exit 1)
+	@grep -E '^(MEASURED|RESULT)' $(SYN_BUILD)/top.log
+	@python3 $(IW_ROOT)/syn/units.py usage $(SYN_BUILD)/top/yosys.time "synth top own logic synthesis"
+	python3 $(IW_ROOT)/syn/ram_check.py $(SYN_TOP_RESULTS)/mem.json \
+	  $(foreach unit,$(IW_UNITS),$(call syn_unit_results,$(unit))/mem.json)
+	python3 $(IW_ROOT)/syn/units.py link $(SYN_BUILD)/iw_ofdm_rx_linked.v $(SYN_TOP_RESULTS)/1_2_yosys.v \
+	  $(foreach unit,$(IW_UNITS),$(call syn_unit_results,$(unit))/1_2_yosys.v)
+	rm -rf $(SYN_FULL_RESULTS)
+	/usr/bin/time -v -o $(SYN_BUILD)/link.time $(SYN_FULL_ORFS) synth > $(SYN_BUILD)/synth.log 2>&1 || \
+	  (tail -40 $(SYN_BUILD)/synth.log; echo "RESULT synth FAIL openroad did not link the netlists"; exit 1)
+	@python3 $(IW_ROOT)/syn/units.py usage $(SYN_BUILD)/link.time "synth link and database"
+	@$(MAKE) --no-print-directory synth-timing
+
+# the timing of make synth again, on the linked database that it left
+.PHONY: synth-timing
+synth-timing: flow-home
+	@test -f $(SYN_FULL_RESULTS)/1_synth.odb || \
+	  (echo "RESULT synth FAIL no linked database in $(SYN_FULL_RESULTS)"; exit 1)
+	@IW_REPORT=$(SYN_BUILD)/synth_report.txt IW_STAGE=synth /usr/bin/time -v -o $(SYN_BUILD)/timing.time \
+	  $(SYN_ORFS) RUN_SCRIPT=$(IW_ROOT)/syn/timing.tcl run > $(SYN_BUILD)/timing.log 2>&1; \
+	  status=$$?; grep -E '^(MEASURED|RESULT) ' $(SYN_BUILD)/timing.log; \
+	  python3 $(IW_ROOT)/syn/units.py usage $(SYN_BUILD)/timing.time "synth timing" || status=1; \
+	  if [ $$status != 0 ] || ! grep -q '^RESULT .* PASS' $(SYN_BUILD)/timing.log; then \
+	    grep -q '^RESULT ' $(SYN_BUILD)/timing.log || tail -20 $(SYN_BUILD)/timing.log; \
+	    echo "RESULT synth FAIL timing"; exit 1; \
+	  fi
 
 # one unit, or a module below it, through the stock flow, PNR_UNIT=fe|ddc|sync|fft|chest|eq|csr
 # The flow reads a snapshot of rtl/, taken once per layout, so that edits made while a layout runs
@@ -112,15 +168,30 @@ SYN_UNIT ?= sync
 SYN_TOP ?= iw_$(SYN_UNIT)
 SYN_PARAMS ?=
 SYN_NAME ?= $(patsubst iw_%,%,$(SYN_TOP))
-SYN_UNIT_SRC = $(SYN_BUILD)/unit_$(SYN_NAME)/src
+SYN_UNIT_DIR = $(SYN_BUILD)/unit_$(SYN_NAME)
+SYN_UNIT_SRC = $(SYN_UNIT_DIR)/src
 SYN_UNIT_ORFS = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
-  DESIGN_CONFIG=$(IW_ROOT)/syn/config.mk WORK_HOME=$(SYN_BUILD)/unit_$(SYN_NAME)/orfs \
-  FLOW_VARIANT=$(SYN_NAME) IW_TOP=$(SYN_TOP) IW_SRC=$(SYN_UNIT_SRC) VERILOG_TOP_PARAMS='$(SYN_PARAMS)'
+  DESIGN_CONFIG=$(IW_ROOT)/syn/config.mk WORK_HOME=$(SYN_UNIT_DIR)/orfs \
+  FLOW_VARIANT=$(SYN_NAME) IW_TOP=$(SYN_TOP) IW_SRC=$(SYN_UNIT_SRC) IW_FILELIST=$(SYN_UNIT_SRC)/unit.f \
+  VERILOG_TOP_PARAMS='$(SYN_PARAMS)'
 
-.PHONY: synth-unit
-synth-unit: flow-home
-	rm -rf $(SYN_BUILD)/unit_$(SYN_NAME)
+# The hash covers what the run reads (the unit's sources and includes, the syn/ files of
+# synthesis, the flow's synthesis scripts, the Yosys version, top and parameters), and is written
+# only once Yosys has finished, so that make synth reuses no netlist of a failed or stale run.
+.PHONY: synth-unit synth-unit-netlist
+synth-unit-netlist: flow-home
+	@test -n "$(filter $(SYN_UNIT),$(IW_UNITS))" || \
+	  (echo "RESULT synth-$(SYN_NAME) FAIL SYN_UNIT=$(SYN_UNIT) is not a unit"; exit 1)
+	rm -rf $(SYN_UNIT_DIR)
 	mkdir -p $(SYN_UNIT_SRC) && cp -r $(IW_ROOT)/rtl $(SYN_UNIT_SRC)/
-	$(SYN_UNIT_ORFS) synth > $(SYN_BUILD)/unit_$(SYN_NAME).log 2>&1 || \
+	python3 $(IW_ROOT)/syn/units.py flist $(SYN_UNIT_SRC)/rtl/iw_ofdm_rx.f $(SYN_UNIT) > $(SYN_UNIT_SRC)/unit.f
+	python3 $(IW_ROOT)/syn/units.py hash --src $(SYN_UNIT_SRC) --flist $(SYN_UNIT_SRC)/unit.f \
+	  --top $(SYN_TOP) $(if $(SYN_PARAMS),--params '$(SYN_PARAMS)') > $(SYN_UNIT_DIR)/inputs.pending
+	/usr/bin/time -v -o $(SYN_UNIT_DIR)/yosys.time $(SYN_UNIT_ORFS) synth > $(SYN_BUILD)/unit_$(SYN_NAME).log 2>&1 || \
 	  (tail -40 $(SYN_BUILD)/unit_$(SYN_NAME).log; echo "RESULT synth-$(SYN_NAME) FAIL yosys"; exit 1)
+	mv $(SYN_UNIT_DIR)/inputs.pending $(SYN_UNIT_DIR)/inputs.sha256
+	@python3 $(IW_ROOT)/syn/units.py usage $(SYN_UNIT_DIR)/yosys.time "synth-$(SYN_NAME) synthesis"
+
+synth-unit: synth-unit-netlist
+	@python3 $(IW_ROOT)/syn/ram_check.py --unit $(SYN_UNIT) $(SYN_UNIT_DIR)/orfs/results/ihp-sg13g2/$(SYN_TOP)/$(SYN_NAME)/mem.json
 	@$(call iw_timing,$(SYN_UNIT_ORFS),synth,$(SYN_BUILD)/unit_$(SYN_NAME)_report.txt,$(SYN_BUILD)/unit_$(SYN_NAME)_timing.log,synth-$(SYN_NAME))

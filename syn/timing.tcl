@@ -98,6 +98,7 @@ proc groups_of {instance} {
 
 # cells with a function, leaving out fill, decap, tap and antenna cells
 array set cells {}
+array set flops {}
 array set macros {}
 array set members {}
 foreach inst [$block getInsts] {
@@ -110,11 +111,14 @@ foreach inst [$block getInsts] {
   foreach group [groups_of $name] {
     if {![info exists cells($group)]} {
       set cells($group) 0
+      set flops($group) 0
       set macros($group) 0
     }
     incr cells($group)
     if {[$master isBlock]} {
       incr macros($group)
+    } elseif {[$master isSequential]} {
+      incr flops($group)
     }
     lappend members($group) $name
   }
@@ -123,76 +127,124 @@ if {[array size cells] < 2} {
   fail "no cells in the netlist"
 }
 
-# setup at the slow corner, worst path of every endpoint
 set slow [lindex [get_scenes slow] 0]
 set fast [lindex [get_scenes fast] 0]
 if {$slow == "" || $fast == ""} {
   fail "slow or fast scene missing"
 }
-set ends [find_timing_paths -path_delay max -scenes $slow -group_path_count 100000000 \
-  -endpoint_path_count 1 -sort_by_slack]
-if {[llength $ends] == 0} {
-  fail "no setup paths at the slow corner"
-}
 
+# hold is read from the fast Liberty files, which the flow loads for the fast scene only
+set fast_libs {}
+foreach lib_file $::env(FAST_LIB_FILES) {
+  if {![string match *fast* [file tail $lib_file]]} {
+    fail "fast corner reads [file tail $lib_file]"
+  }
+  lappend fast_libs [file rootname [file tail $lib_file]]
+}
+if {[llength [get_libs -quiet sg13g2_stdcell_fast_1p32V_m40C]] != 1} {
+  fail "fast standard-cell library not loaded"
+}
+puts "MEASURED $stage $top hold at the fast corner from [lindex $fast_libs 0] and\
+  [expr {[llength $fast_libs] - 1}] fast macro libraries"
+
+# Worst path into every endpoint, setup at the slow corner and hold at the fast corner, by group.
+# An endpoint belongs to the groups of its cell, and an output port to the design's own.
 array set worst {}
 array set worst_end {}
 array set worst_pin {}
 array set endpoints {}
 array set failing {}
+array set setup_slack {}
 set failing_paths {}
-foreach path_end $ends {
-  set path [$path_end path]
-  set end_pin [$path pin]
-  set end_name [get_full_name $end_pin]
-  set start_name [get_full_name [[$path start_path] pin]]
-  set slack [$path_end slack]
-  if {[$path_end is_unconstrained] || ![string is double -strict $slack] || abs($slack) > 1e-6} {
-    fail "undefined setup slack at $end_name"
+proc endpoint_slacks {check corner scene delay} {
+  set ends [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 100000000 \
+    -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $ends] == 0} {
+    fail "no $check paths at the $corner corner"
   }
-  if {[$end_pin is_top_level_port]} {
-    set groups [groups_of $end_name]
-  } else {
-    set groups [groups_of [get_full_name [$end_pin instance]]]
-  }
-  foreach group $groups {
-    if {![info exists worst($group)] || $slack < $worst($group)} {
-      set worst($group) $slack
-      set worst_end($group) "$end_name from $start_name"
-      set worst_pin($group) $end_pin
+  foreach path_end $ends {
+    set path [$path_end path]
+    set end_pin [$path pin]
+    set end_name [get_full_name $end_pin]
+    set start_name [get_full_name [[$path start_path] pin]]
+    set slack [$path_end slack]
+    if {[$path_end is_unconstrained] || ![string is double -strict $slack] || abs($slack) > 1e-6} {
+      fail "undefined $check slack at $end_name"
     }
-    incr endpoints($group)
+    if {[$end_pin is_top_level_port]} {
+      set groups [groups_of $end_name]
+    } else {
+      set groups [groups_of [get_full_name [$end_pin instance]]]
+    }
+    foreach group $groups {
+      set key $check,$group
+      if {![info exists ::worst($key)] || $slack < $::worst($key)} {
+        set ::worst($key) $slack
+        set ::worst_end($key) "$end_name from $start_name"
+        set ::worst_pin($key) $end_pin
+      }
+      incr ::endpoints($key)
+      if {$slack < 0} {
+        incr ::failing($key)
+      }
+    }
+    if {$check == "setup"} {
+      set ::setup_slack($end_name) $slack
+    }
     if {$slack < 0} {
-      incr failing($group)
+      lappend ::failing_paths [list $check $slack [lindex $groups end] $start_name $end_name]
     }
-  }
-  if {$slack < 0} {
-    lappend failing_paths [list $slack [lindex $groups end] $start_name $end_name]
   }
 }
+endpoint_slacks setup slow $slow max
+endpoint_slacks hold fast $fast min
+
+# Hold repair delays the path into the endpoint, which costs at least the same delay at the slow
+# corner, so an endpoint with less setup slack than its hold shortfall and the flow's margin
+# cannot be repaired there.
+set margin [expr {$::env(HOLD_SLACK_MARGIN) * 1e-9}]
+set unrepairable {}
+foreach entry $failing_paths {
+  lassign $entry check slack group start_name end_name
+  if {$check != "hold"} {
+    continue
+  }
+  if {![info exists setup_slack($end_name)]} {
+    fail "no setup path into the hold endpoint $end_name"
+  }
+  if {$setup_slack($end_name) < $margin - $slack} {
+    lappend unrepairable [list $slack $setup_slack($end_name) $group $start_name $end_name]
+  }
+}
+set hold_count [llength [lsearch -all -index 0 $failing_paths hold]]
+puts "MEASURED $stage $top hold failing at [expr {$hold_count - [llength $unrepairable]}]\
+  endpoints with setup slack for the repair, at [llength $unrepairable] without"
 
 # A group without an endpoint of its own takes the worst slack through its cells.
 foreach group [array names cells] {
-  if {[info exists worst($group)]} {
-    continue
-  }
-  foreach name $members($group) {
-    set instance [sta::find_instance $name]
-    if {$instance == "NULL" || $instance == ""} {
-      fail "cell $name not found in the timing graph"
+  foreach {check property} {setup slack_max hold slack_min} {
+    set key $check,$group
+    if {[info exists worst($key)]} {
+      continue
     }
-    foreach pin [get_pins -quiet -of_objects $instance -filter "direction == output"] {
-      set slack [get_property $pin slack_max]
-      if {[string is double -strict $slack] && abs($slack) < 1e6
-          && (![info exists worst($group)] || $slack * 1e-9 < $worst($group))} {
-        set worst($group) [expr {$slack * 1e-9}]
-        set worst_end($group) "[get_full_name $pin] (through)"
-        set worst_pin($group) ""
+    foreach name $members($group) {
+      set instance [sta::find_instance $name]
+      if {$instance == "NULL" || $instance == ""} {
+        fail "cell $name not found in the timing graph"
+      }
+      foreach pin [get_pins -quiet -of_objects $instance -filter "direction == output"] {
+        set slack [get_property $pin $property]
+        if {[string is double -strict $slack] && abs($slack) < 1e6
+            && (![info exists worst($key)] || $slack * 1e-9 < $worst($key))} {
+          set worst($key) [expr {$slack * 1e-9}]
+          set worst_end($key) "[get_full_name $pin] (through)"
+          set worst_pin($key) ""
+        }
       }
     }
-  }
-  if {![info exists worst($group)]} {
-    fail "no timed path in $group"
+    if {![info exists worst($key)]} {
+      fail "no timed $check path in $group"
+    }
   }
 }
 
@@ -202,10 +254,19 @@ proc ns {seconds} {
 
 # per group, the design first
 set rows [concat [list $top] [lsort [lsearch -all -inline -not -exact [array names cells] $top]]]
-puts $report "group cells macros worst_setup_slack_ns endpoints failing worst_endpoint from startpoint"
+puts $report "group cells flops macros worst_setup_slack_ns endpoints failing worst_hold_slack_ns\
+  endpoints failing worst_setup_endpoint from startpoint; worst_hold_endpoint from startpoint"
 foreach group $rows {
-  set count_endpoints [expr {[info exists endpoints($group)] ? $endpoints($group) : 0}]
-  set count_failing [expr {[info exists failing($group)] ? $failing($group) : 0}]
+  set figures {}
+  set columns {}
+  foreach check {setup hold} {
+    set key $check,$group
+    set count_endpoints [expr {[info exists endpoints($key)] ? $endpoints($key) : 0}]
+    set count_failing [expr {[info exists failing($key)] ? $failing($key) : 0}]
+    lappend figures "worst $check slack [ns $worst($key)] ns at $worst_end($key),\
+      $count_failing of $count_endpoints endpoints failing"
+    lappend columns [ns $worst($key)] $count_endpoints $count_failing
+  }
   set kind [expr {$group == $top ? "design" : ([string match */* $group] ? "submodule" : \
     ($depth == 2 ? "unit" : "submodule"))}]
   if {$group == $top} {
@@ -213,11 +274,115 @@ foreach group $rows {
   } else {
     set label "$top $kind $group"
   }
-  puts "MEASURED $stage $label cells $cells($group) macros $macros($group)\
-    worst setup slack [ns $worst($group)] ns at $worst_end($group),\
-    $count_failing of $count_endpoints endpoints failing"
-  puts $report "$group $cells($group) $macros($group) [ns $worst($group)] $count_endpoints\
-    $count_failing $worst_end($group)"
+  puts "MEASURED $stage $label cells $cells($group) flops $flops($group) macros $macros($group)\
+    [join $figures {; }]"
+  puts $report "$group $cells($group) $flops($group) $macros($group) [join $columns]\
+    $worst_end(setup,$group); $worst_end(hold,$group)"
+}
+
+# Paths between units, at the top only. A path that leaves a unit passes the driver of a net of
+# the top level, so the worst path through the drivers of each unit's outgoing nets is taken into
+# every endpoint, and kept where the endpoint is in another unit or the top's own logic.
+if {$depth == 2} {
+  array set out_pins {}
+  array set driver_seen {}
+  set clock_nets {}
+  foreach clock_name $clocks {
+    set bterm [$block findBTerm $clock_name]
+    if {$bterm != "NULL"} {
+      lappend clock_nets [[$bterm getNet] getName]
+    }
+  }
+  foreach net [$block getNets] {
+    set net_name [$net getName]
+    if {[string first / $net_name] >= 0 || [$net getSigType] in {POWER GROUND}
+        || [lsearch -exact $clock_nets $net_name] >= 0} {
+      continue
+    }
+    set driver ""
+    set sinks {}
+    foreach iterm [$net getITerms] {
+      set instance_name [string map {\\ ""} [[$iterm getInst] getName]]
+      set unit [lindex [groups_of $instance_name] 1]
+      if {[$iterm isOutputSignal]} {
+        set driver [list $unit $instance_name]
+      } else {
+        lappend sinks $unit
+      }
+    }
+    foreach bterm [$net getBTerms] {
+      if {[$bterm getIoType] == "INPUT"} {
+        set driver [list (ports) ""]
+      } else {
+        lappend sinks (own)
+      }
+    }
+    if {$driver == "" || [llength [lsearch -all -inline -not -exact $sinks [lindex $driver 0]]] == 0} {
+      continue
+    }
+    # every output of the driving cell, because a path through another output can reach other
+    # units only through a net that is in the set as well
+    lassign $driver unit instance_name
+    if {$unit != "(ports)" && ![info exists driver_seen($instance_name)]} {
+      set driver_seen($instance_name) 1
+      set instance [sta::find_instance $instance_name]
+      if {$instance == "NULL" || $instance == ""} {
+        fail "cell $instance_name not found in the timing graph"
+      }
+      lappend out_pins($unit) {*}[get_pins -of_objects $instance -filter "direction == output"]
+    }
+  }
+  set out_pins((ports)) [all_inputs -no_clocks]
+  if {[array size out_pins] < 2} {
+    fail "no net between units"
+  }
+
+  puts $report ""
+  puts $report "paths between units: check from to worst_slack_ns endpoints failing endpoint from startpoint"
+  foreach source [lsort [array names out_pins]] {
+    foreach {check scene delay} [list setup $slow max hold $fast min] {
+      set option [expr {$source == "(ports)" ? "-from" : "-through"}]
+      set ends [find_timing_paths $option $out_pins($source) -path_delay $delay -scenes $scene \
+        -group_path_count 100000000 -endpoint_path_count 1 -sort_by_slack]
+      array unset cross
+      foreach path_end $ends {
+        if {[$path_end is_unconstrained]} {
+          continue
+        }
+        set path [$path_end path]
+        set end_pin [$path pin]
+        set end_name [get_full_name $end_pin]
+        if {[$end_pin is_top_level_port]} {
+          set target (own)
+        } else {
+          set target [lindex [groups_of [get_full_name [$end_pin instance]]] 1]
+        }
+        if {$target == $source} {
+          continue
+        }
+        set slack [$path_end slack]
+        if {![string is double -strict $slack] || abs($slack) > 1e-6} {
+          fail "undefined $check slack at $end_name"
+        }
+        if {![info exists cross($target)] || $slack < [lindex $cross($target) 0]} {
+          set count [expr {[info exists cross($target)] ? [lindex $cross($target) 1] : 0}]
+          set fails [expr {[info exists cross($target)] ? [lindex $cross($target) 2] : 0}]
+          set cross($target) [list $slack $count $fails \
+            "$end_name from [get_full_name [[$path start_path] pin]]"]
+        }
+        lset cross($target) 1 [expr {[lindex $cross($target) 1] + 1}]
+        if {$slack < 0} {
+          lset cross($target) 2 [expr {[lindex $cross($target) 2] + 1}]
+        }
+      }
+      foreach target [lsort [array names cross]] {
+        lassign $cross($target) slack count fails where
+        puts "MEASURED $stage $top between $source and $target worst $check slack [ns $slack] ns\
+          at $where, $fails of $count endpoints failing"
+        puts $report "$check $source $target [ns $slack] $count $fails $where"
+      }
+    }
+  }
 }
 
 # whole design at both corners after layout, and its routing
@@ -281,10 +446,18 @@ if {$stage != "synth"} {
 }
 
 puts $report ""
-puts $report "failing endpoints at the slow corner, worst first: slack_ns group startpoint endpoint"
-foreach entry [lsort -real -index 0 $failing_paths] {
-  lassign $entry slack group start_name end_name
-  puts $report "[ns $slack] $group $start_name $end_name"
+puts $report "failing endpoints, setup at the slow corner and hold at the fast corner, worst first:\
+  check slack_ns group startpoint endpoint"
+foreach entry [lsort -real -index 1 $failing_paths] {
+  lassign $entry check slack group start_name end_name
+  puts $report "$check [ns $slack] $group $start_name $end_name"
+}
+puts $report ""
+puts $report "hold failures without setup slack for the repair: hold_slack_ns setup_slack_ns group\
+  startpoint endpoint"
+foreach entry [lsort -real -index 0 $unrepairable] {
+  lassign $entry slack slack_setup group start_name end_name
+  puts $report "[ns $slack] [ns $slack_setup] $group $start_name $end_name"
 }
 close $report
 
@@ -292,17 +465,21 @@ close $report
 set paths_file $::env(IW_REPORT).paths
 file delete -force $paths_file
 foreach group $rows {
-  if {$worst_pin($group) != ""} {
-    report_checks -path_delay max -scenes $slow -to $worst_pin($group) -format full \
-      -fields {fanout slew} >> $paths_file
+  foreach {check scene delay} [list setup $slow max hold $fast min] {
+    if {$worst_pin($check,$group) != ""} {
+      report_checks -path_delay $delay -scenes $scene -to $worst_pin($check,$group) -format full \
+        -fields {fanout slew} >> $paths_file
+    }
   }
 }
 
+set setup_failing [llength [lsearch -all -index 0 $failing_paths setup]]
+set hold_failing [llength [lsearch -all -index 0 $failing_paths hold]]
 if {$timing_ok} {
   puts "RESULT $stage $top PASS no negative slack at 76.8 MHz"
 } elseif {[llength $failing_paths] > 0} {
-  puts "RESULT $stage $top FAIL [llength $failing_paths] endpoints with negative setup slack\
-    at the slow corner"
+  puts "RESULT $stage $top FAIL $setup_failing endpoints with negative setup slack at the slow\
+    corner, $hold_failing with negative hold slack at the fast corner"
 } else {
   puts "RESULT $stage $top FAIL negative slack at the fast corner or in hold"
 }
