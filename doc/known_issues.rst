@@ -66,9 +66,9 @@ Failing tests
        failing endpoint is in stage 1: the look-ahead loops (118 endpoints,
        from base_q through one carry-save tree, a 50-bit add and the range
        check back to base_q), one feed-forward sum (9) and one bandpass
-       loop (1). The same loop RTL mapped 0.7 ns worse in another run, and
-       the flow maps against the typical library while the check is at the
-       slow corner. iw_sync misses by 0.565 ns over 47 of 9,890 endpoints
+       loop (1). The same loop RTL mapped 0.7 ns worse in another run. These
+       runs mapped against the typical library, and synthesis now maps
+       against the slow one, where the check is. iw_sync misses by 0.565 ns over 47 of 9,890 endpoints
        (``make synth-unit SYN_UNIT=sync``, 193,247 cells, run on this
        landing's RTL before the last two changes to the smoothed peak), all
        on the correlator's running sums, where the carrier of the sample
