@@ -27,12 +27,22 @@ Failing tests
        receiver's -38.39 dB and its 0.3 dB margin; its cause has not been
        traced. Tags, order, lost symbols and counters pass for every seed.
    * - ``make synth`` fails
-     - Outside CI. On the RTL at the start of this landing, synthesis of the
-       full design finished, but its memory check stops the target:
-       iw_ddc_hb2's delay lines (128 x 40 bits, read at many taps in every
-       clock) are left in flops above the 4,096-bit rule. iw_ddc did not
-       change in this landing. The timing step, started by hand on the same
-       netlist, had not finished when this landed.
+     - Outside CI. It now builds the design bottom up and times the whole
+       netlist, setup at the slow corner and hold at the fast corner. It
+       has not run to its end on this landing, because the unit syntheses
+       waited behind other synthesis runs on the shared build machine and
+       iw_fe alone takes over an hour. iw_ddc_hb2's shift line is now a
+       listed exception of the memory check, which has not yet run on the
+       flow's netlist of iw_ddc.
+   * - ``make synth-unit`` fails
+     - Outside CI. Hold at the fast corner is checked before placement
+       with an ideal clock, and both tops run on this landing fail it at
+       outputs driven straight from flops (-0.270 ns against the 0.30 ns
+       minimum output delay) and at SRAM inputs driven straight from flops
+       (-0.280 ns): 40 endpoints of iw_fe_ap_lookahead (``Coef 15181``)
+       and 275 of iw_sync_corr. Every one of them has the setup slack that
+       the flow's hold repair needs, and none was found without it. Setup
+       passes on both tops.
    * - ``make test-top-random-reduced`` fails
      - Outside CI. The cut-down cases seed186_three (carrier 1, -35.21 dB)
        and seed59_restart (carrier 0, -35.24 dB) miss -38 dB for the reason
