@@ -16,12 +16,22 @@ Failing tests
    * - Test
      - Reason
    * - ``make synth`` fails
-     - Outside CI. On the RTL at the start of this landing, synthesis of the
-       full design finished, but its memory check stops the target:
-       iw_ddc_hb2's delay lines (128 x 40 bits, read at many taps in every
-       clock) are left in flops above the 4,096-bit rule. iw_ddc did not
-       change in this landing. The timing step, started by hand on the same
-       netlist, had not finished when this landed.
+     - Outside CI. It now builds the design bottom up and times the whole
+       netlist, setup at the slow corner and hold at the fast corner. It
+       has not run to its end on this landing, because the unit syntheses
+       waited behind other synthesis runs on the shared build machine and
+       iw_fe alone takes over an hour. iw_ddc_hb2's shift line is now a
+       listed exception of the memory check, which has not yet run on the
+       flow's netlist of iw_ddc.
+   * - ``make synth-unit`` fails
+     - Outside CI. Hold at the fast corner is checked before placement
+       with an ideal clock, and both tops run on this landing fail it at
+       outputs driven straight from flops (-0.270 ns against the 0.30 ns
+       minimum output delay) and at SRAM inputs driven straight from flops
+       (-0.280 ns): 40 endpoints of iw_fe_ap_lookahead (``Coef 15181``)
+       and 275 of iw_sync_corr. Every one of them has the setup slack that
+       the flow's hold repair needs, and none was found without it. Setup
+       passes on both tops.
    * - ``make test-top-random-more`` fails
      - Outside CI. Seven of the 21 seeds miss. In seeds 19, 53, 59, 94 and
        96 each miss is a noiseless two-ray carrier with set 1 in a seed with
@@ -92,9 +102,9 @@ Failing tests
        failing endpoint is in stage 1: the look-ahead loops (118 endpoints,
        from base_q through one carry-save tree, a 50-bit add and the range
        check back to base_q), one feed-forward sum (9) and one bandpass
-       loop (1). The same loop RTL mapped 0.7 ns worse in another run, and
-       the flow maps against the typical library while the check is at the
-       slow corner. iw_sync misses by 0.565 ns over 47 of 9,890 endpoints
+       loop (1). The same loop RTL mapped 0.7 ns worse in another run. These
+       runs mapped against the typical library, and synthesis now maps
+       against the slow one, where the check is. iw_sync misses by 0.565 ns over 47 of 9,890 endpoints
        (``make synth-unit SYN_UNIT=sync``, 193,247 cells, run on this
        landing's RTL before the last two changes to the smoothed peak), all
        on the correlator's running sums, where the carrier of the sample
