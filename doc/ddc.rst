@@ -317,6 +317,30 @@ Extended Notion of Noise Figure), the share of the DDC is therefore set by
 the output format, and the internal widths (G = 4 guard bits in the CORDIC, 2
 fraction bits between the halfbands) add about 0.03 LSB^2.
 
+Carrier spacing
+---------------
+
+Two enabled carriers must have center frequencies at least 19.2 MHz apart.
+The carriers share one IF, so a second carrier can appear in the stage-2
+stream of the first, and only the halfbands remove it. At 19.2 MHz the
+second carrier's band, with its own offset margin (7.275 MHz either side),
+begins exactly at the HB2 stopband edge of 11.925 MHz from the first
+carrier's NCO frequency. It then reaches the first carrier's active band
+only through a stopband, at least 87 dB down. At a closer spacing its inner
+edge falls into the HB2 transition band between 7.275 and 11.925 MHz, which
+passes to the output band between 7.275 and 9.6 MHz with as little as 0 dB
+attenuation (1.2 dB at 16 MHz, 22.9 dB at 18 MHz). Its symbols are not
+aligned with the first carrier's transform window, so that energy leaks into
+the outermost active subcarriers, as the carrier's own mirror does at an NCO
+frequency below 9.6 MHz (Gain and scaling).
+
+Between 19.2 and 33.75 MHz a part of the second carrier lies between 26.475
+and 31.125 MHz, where HB1 is still in its transition band. HB1 folds it into
+the HB2 transition band, and it lands in the output band between 7.275 and
+9.6 MHz, never on an active subcarrier, at least 54.6 dB down through both
+filters. The attenuations are computed from the frequency responses of the
+quantized coefficients above.
+
 Timing and multiplexing
 -----------------------
 

@@ -440,6 +440,11 @@ ND_ERROR is set and the CFG_ERR interrupt cause of the carrier is raised. The
 check covers a disabled carrier too. Shadow writes made while an apply waits
 are included in it.
 
+The center frequencies of two enabled carriers must be at least 19.2 MHz
+apart, because a closer carrier reaches the transition band of the second
+DDC halfband and is passed to the outer subcarriers of its neighbor (DDC
+chapter, Carrier spacing).
+
 A restart request from the synchronizer (restart_req) restarts the carrier
 with its applied configuration, under the same hold-off.
 
