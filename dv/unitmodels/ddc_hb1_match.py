@@ -56,11 +56,7 @@ def stimulus(seed):
     mix_im = np.concatenate(pieces_im + [np.zeros(30, dtype=np.int64)])
     count = min(len(mix_re), len(mix_im))
     mix_re, mix_im = mix_re[:count], mix_im[:count]
-    mix_re[0] = 0
-    mix_im[0] = 0
-    restart = np.zeros(count, dtype=np.int64)
-    restart[0] = 1
-    return restart, mix_re, mix_im
+    return mix_re, mix_im
 
 
 def model(mix_re, mix_im):
@@ -72,11 +68,11 @@ def model(mix_re, mix_im):
     return out[0], out[1]
 
 
-def write_stimulus(path, restart, mix_re, mix_im):
+def write_stimulus(path, mix_re, mix_im):
     mask = (1 << ddc.MIX_BITS) - 1
     with open(path, "w", encoding="ascii") as handle:
-        for t in range(len(restart)):
-            handle.write(f"{int(restart[t])} {int(mix_re[t]) & mask:x} {int(mix_im[t]) & mask:x}\n")
+        for t in range(len(mix_re)):
+            handle.write(f"{int(mix_re[t]) & mask:x} {int(mix_im[t]) & mask:x}\n")
 
 
 def main():
@@ -87,11 +83,11 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
 
-    restart, mix_re, mix_im = stimulus(args.seed)
-    cycles = len(restart)
+    mix_re, mix_im = stimulus(args.seed)
+    cycles = len(mix_re)
     stim_path = os.path.join(args.work, "stim_hb1.hex")
     out_path = os.path.join(args.work, "out_hb1.txt")
-    write_stimulus(stim_path, restart, mix_re, mix_im)
+    write_stimulus(stim_path, mix_re, mix_im)
     rows, error = unitsim.simulate(args.sim, stim_path, out_path, cycles, args.seed, 4)
     if rows is None:
         print(f"ddc_hb1_match: {error}")

@@ -3,12 +3,12 @@ module tb_um_ddc_hb1;
   import iw_pkg::*;
   import iw_ddc_pkg::*;
 
-  localparam int unsigned ResetClocks = 5;
+  // long enough to fill the delay line with zeros, which has no reset
+  localparam int unsigned ResetClocks = Hb1Taps + 5;
   localparam bit FirstAtReset = 1'b1;
 
   logic clk;
   logic rst_n;
-  logic restart;
   logic first;
   mix_cplx_t mix;
   logic valid;
@@ -25,13 +25,12 @@ module tb_um_ddc_hb1;
   iw_ddc_hb1 #(
       .FirstAtReset(FirstAtReset)
   ) dut (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .restart_i(restart),
-      .first_i  (first),
-      .mix_i    (mix),
-      .valid_o  (valid),
-      .data_o   (data)
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .first_i(first),
+      .mix_i  (mix),
+      .valid_o(valid),
+      .data_o (data)
   );
 
   initial clk = 1'b0;
@@ -46,21 +45,19 @@ module tb_um_ddc_hb1;
     end
   end
 
-  // one hex line per clock: restart, mixer output re and im
+  // one hex line per clock: mixer output re and im
   task automatic drive_line(output bit done);
-    logic [31:0] restart_bit;
     logic [31:0] value_re;
     logic [31:0] value_im;
     int fields;
-    fields = $fscanf(stim_fd, "%h %h %h", restart_bit, value_re, value_im);
-    if (fields != 3) begin
+    fields = $fscanf(stim_fd, "%h %h", value_re, value_im);
+    if (fields != 2) begin
       done = 1'b1;
       return;
     end
-    restart = restart_bit[0];
-    mix.re  = value_re[MixW-1:0];
-    mix.im  = value_im[MixW-1:0];
-    done    = 1'b0;
+    mix.re = value_re[MixW-1:0];
+    mix.im = value_im[MixW-1:0];
+    done   = 1'b0;
   endtask
 
   initial begin
@@ -82,10 +79,9 @@ module tb_um_ddc_hb1;
       $fatal(1, "cannot open %s or %s", stim_path, out_path);
     end
 
-    rst_n   = 1'b0;
-    restart = 1'b0;
-    first   = FirstAtReset;
-    mix     = '0;
+    rst_n = 1'b0;
+    first = FirstAtReset;
+    mix   = '0;
     repeat (ResetClocks) @(posedge clk);
 
     // first_i follows the slot parity as iw_ddc drives it, starting from its reset value

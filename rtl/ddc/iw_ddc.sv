@@ -35,7 +35,6 @@ module iw_ddc
 
   logic valid_q;
   cplx_t data_q;
-  logic [NumCarriers-1:0] restart_line_q;
 
   // slot counter
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -47,18 +46,6 @@ module iw_ddc
   end
 
   assign next_slot = slot_q + carrier_t'(1);
-
-  // The first halfband's delay line is cleared from a registered copy of the restart, one clock
-  // late, which keeps its seven hundred loads per carrier off the input path. Until the run
-  // counter has settled the carrier's outputs are invalid and zero, so the late clear changes no
-  // output.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      restart_line_q <= '0;
-    end else begin
-      restart_line_q <= restart_i;
-    end
-  end
 
   // per-carrier datapath
   for (genvar c = 0; c < NumCarriers; c++) begin : gen_carrier
@@ -79,13 +66,12 @@ module iw_ddc
     iw_ddc_hb1 #(
         .FirstAtReset(!Parity)
     ) u_hb1 (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .restart_i(restart_line_q[c]),
-        .first_i  (hb1_first[c]),
-        .mix_i    (mix[c]),
-        .valid_o  (hb1_valid[c]),
-        .data_o   (hb1_data[c])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .first_i(hb1_first[c]),
+        .mix_i  (mix[c]),
+        .valid_o(hb1_valid[c]),
+        .data_o (hb1_data[c])
     );
   end
 

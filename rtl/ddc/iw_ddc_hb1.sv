@@ -7,7 +7,6 @@ module iw_ddc_hb1
 ) (
     input  logic      clk_i,
     input  logic      rst_ni,
-    input  logic      restart_i,
     input  logic      first_i,
     input  mix_cplx_t mix_i,
     output logic      valid_o,
@@ -19,61 +18,44 @@ module iw_ddc_hb1
   localparam int unsigned LineLen = Hb1Taps + 1;
   localparam int unsigned Center = Hb1Taps / 2;
   localparam int unsigned PreW = MixW + 1;
-  localparam int unsigned CoefW = Hb1CoefFrac + 2;
-  localparam int unsigned ProdW = PreW + CoefW;
-  localparam int unsigned AccW = ProdW + 3;
+  localparam int unsigned DigitW = Hb1CoefFrac + 2;
   localparam int unsigned Shift = Hb1CoefFrac + GuardBits - Hb1FracBits;
+
+  // Every word is as wide as its exact value needs. Each coefficient is below 2^Hb1CoefFrac in
+  // magnitude, the centre tap is 2^Hb1CoefFrac / 2, and the sum of three adds two bits.
+  localparam int unsigned ProdW = PreW + Hb1CoefFrac;
+  localparam int unsigned SumW = ProdW + 1;
+  localparam int unsigned AccW = SumW + 2;
   localparam int unsigned ShiftedW = AccW - Shift;
 
   typedef logic signed [MixW-1:0] mix_t;
   typedef logic signed [PreW-1:0] pre_t;
   typedef logic signed [ProdW-1:0] prod_t;
+  typedef logic signed [SumW-1:0] sum_t;
   typedef logic signed [AccW-1:0] acc_t;
   typedef logic signed [Hb1W-1:0] out_t;
 
   logic [Hb1Taps-1:0] select_re_q;
   mix_cplx_t line_q[LineLen];
 
-  // coefficient signs
-  function automatic int magnitude(int value);
-    return (value < 0) ? -value : value;
-  endfunction
-
-  function automatic acc_t signed_pair(prod_t first, prod_t second, logic first_negative,
-                                       logic second_negative);
-    if (first_negative && second_negative) begin
-      return -acc_t'(first) - acc_t'(second);
-    end else if (first_negative) begin
-      return acc_t'(second) - acc_t'(first);
-    end else if (second_negative) begin
-      return acc_t'(first) - acc_t'(second);
-    end
-    return acc_t'(first) + acc_t'(second);
-  endfunction
-
   mix_t operand[Hb1Taps];
 
   pre_t pre_q[Hb1Half];
   mix_t center_q;
-  prod_t prod_q[Hb1Half];
+  prod_t prod[Hb1Half];
   prod_t center_prod_q;
-  acc_t sum_q[3];
+  sum_t sum_q[3];
   acc_t acc_q;
   logic signed [ShiftedW-1:0] shifted;
   out_t result_q;
   out_t real_q;
 
-  // delay line
+  // The delay line is not cleared on a restart. Until every tap holds a sample from after the
+  // restart, the run counters of iw_ddc mark the carrier's outputs invalid and zero.
   always_ff @(posedge clk_i) begin
-    if (restart_i) begin
-      for (int k = 0; k < LineLen; k++) begin
-        line_q[k] <= '0;
-      end
-    end else begin
-      line_q[0] <= mix_i;
-      for (int k = 1; k < LineLen; k++) begin
-        line_q[k] <= line_q[k-1];
-      end
+    line_q[0] <= mix_i;
+    for (int k = 1; k < LineLen; k++) begin
+      line_q[k] <= line_q[k-1];
     end
   end
 
@@ -102,51 +84,52 @@ module iw_ddc_hb1
     center_q <= operand[Center];
   end
 
-  // constant multiply by the magnitude, because a negative constant
-  // sign-extended to the product width adds a partial product for nearly
-  // every bit. the sign is applied in the first adder stage. the constant is
-  // taken in signed digits, which saves partial products.
+  // Constant multiply in signed digits, the positive digits added first, so that a negative
+  // coefficient costs no extra negation. Each product register holds only the bits of its own
+  // coefficient.
   function automatic prod_t times(pre_t value, logic [31:0] plus, logic [31:0] minus);
     prod_t product = '0;
-    for (int b = 0; b <= CoefW; b++) begin
+    for (int b = 0; b <= DigitW; b++) begin
       if (plus[b]) begin
         product = product + (prod_t'(value) <<< b);
-      end else if (minus[b]) begin
+      end
+    end
+    for (int b = 0; b <= DigitW; b++) begin
+      if (minus[b]) begin
         product = product - (prod_t'(value) <<< b);
       end
     end
     return product;
   endfunction
 
-  typedef logic [Hb1Half-1:0][31:0] digits_t;
+  for (genvar k = 0; k < Hb1Half; k++) begin : g_side
+    localparam int Coef = Hb1Side[k];
+    localparam int unsigned W = PreW + $clog2((Coef < 0 ? -Coef : Coef) + 1);
+    localparam logic [31:0] Plus = signed_digits(Coef < 0 ? -Coef : Coef, Coef < 0);
+    localparam logic [31:0] Minus = signed_digits(Coef < 0 ? -Coef : Coef, Coef >= 0);
 
-  function automatic digits_t digit_table(bit negative);
-    digits_t table_value;
-    for (int k = 0; k < Hb1Half; k++) begin
-      table_value[k] = signed_digits(magnitude(Hb1Side[k]), negative);
+    logic signed [W-1:0] prod_q;
+
+    always_ff @(posedge clk_i) begin
+      prod_q <= W'(times(pre_q[k], Plus, Minus));
     end
-    return table_value;
-  endfunction
 
-  localparam digits_t Plus = digit_table(1'b0);
-  localparam digits_t Minus = digit_table(1'b1);
+    assign prod[k] = prod_t'(prod_q);
+  end
 
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < Hb1Half; k++) begin
-      prod_q[k] <= times(pre_q[k], Plus[k], Minus[k]);
-    end
     center_prod_q <= prod_t'(center_q) * prod_t'(Hb1Center);
   end
 
   // adder tree with rounding
   always_ff @(posedge clk_i) begin
-    sum_q[0] <= signed_pair(prod_q[0], prod_q[1], Hb1Side[0] < 0, Hb1Side[1] < 0);
-    sum_q[1] <= signed_pair(prod_q[2], prod_q[3], Hb1Side[2] < 0, Hb1Side[3] < 0);
-    sum_q[2] <= acc_t'(center_prod_q) + acc_t'(1 << (Shift - 1));
+    sum_q[0] <= sum_t'(prod[0]) + sum_t'(prod[1]);
+    sum_q[1] <= sum_t'(prod[2]) + sum_t'(prod[3]);
+    sum_q[2] <= sum_t'(center_prod_q) + sum_t'(1 << (Shift - 1));
   end
 
   always_ff @(posedge clk_i) begin
-    acc_q <= sum_q[0] + sum_q[1] + sum_q[2];
+    acc_q <= acc_t'(sum_q[0]) + acc_t'(sum_q[1]) + acc_t'(sum_q[2]);
   end
 
   // shift and saturate

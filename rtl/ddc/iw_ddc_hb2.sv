@@ -19,12 +19,18 @@ module iw_ddc_hb2
   localparam int unsigned OddLen = Hb2Half;
   localparam int unsigned Products = Hb2Half + 1;
   localparam int unsigned PreW = Hb1W + 1;
-  localparam int unsigned CoefW = Hb2CoefFrac + 2;
-  localparam int unsigned ProdW = PreW + CoefW;
-  localparam int unsigned AccW = ProdW + 4;
+  localparam int unsigned DigitW = Hb2CoefFrac + 2;
   localparam int unsigned Shift = Hb2CoefFrac + Hb1FracBits;
-  localparam int unsigned ShiftedW = AccW - Shift;
   localparam int unsigned Depth = Hb2Depth - 1;
+
+  // Every word is as wide as its exact value needs. Each coefficient is below 2^Hb2CoefFrac in
+  // magnitude, and every adder level adds one bit.
+  localparam int unsigned ProdW = PreW + Hb2CoefFrac;
+  localparam int unsigned Sum6W = ProdW + 1;
+  localparam int unsigned Sum3W = Sum6W + 1;
+  localparam int unsigned Sum2W = Sum3W + 1;
+  localparam int unsigned AccW = Sum2W + 1;
+  localparam int unsigned ShiftedW = AccW - Shift;
 
   // shared lines, one entry per clock for the four carriers in turn
   localparam int unsigned EvenLineLen = NumCarriers * (EvenLen - 1);
@@ -33,7 +39,6 @@ module iw_ddc_hb2
   typedef logic signed [Hb1W-1:0] word_t;
   typedef logic signed [PreW-1:0] pre_t;
   typedef logic signed [ProdW-1:0] prod_t;
-  typedef logic signed [AccW-1:0] acc_t;
   typedef logic signed [ShiftedW-1:0] shifted_t;
   typedef logic signed [SampleW-1:0] sample_t;
 
@@ -48,8 +53,23 @@ module iw_ddc_hb2
   } prod_cplx_t;
 
   typedef struct packed {
-    acc_t re;
-    acc_t im;
+    logic signed [Sum6W-1:0] re;
+    logic signed [Sum6W-1:0] im;
+  } sum6_cplx_t;
+
+  typedef struct packed {
+    logic signed [Sum3W-1:0] re;
+    logic signed [Sum3W-1:0] im;
+  } sum3_cplx_t;
+
+  typedef struct packed {
+    logic signed [Sum2W-1:0] re;
+    logic signed [Sum2W-1:0] im;
+  } sum2_cplx_t;
+
+  typedef struct packed {
+    logic signed [AccW-1:0] re;
+    logic signed [AccW-1:0] im;
   } acc_cplx_t;
 
   carrier_t even_carrier;
@@ -63,40 +83,12 @@ module iw_ddc_hb2
 
   pre_cplx_t pre_q[Hb2Half];
   hb1_cplx_t center_q;
-  prod_cplx_t prod_q[Products];
-  acc_cplx_t sum6_q[6];
-  acc_cplx_t sum3_q[3];
-  acc_cplx_t sum2_q[2];
+  prod_cplx_t prod[Products];
+  sum6_cplx_t sum6_q[6];
+  sum3_cplx_t sum3_q[3];
+  sum2_cplx_t sum2_q[2];
   acc_cplx_t acc_q;
   carrier_t carrier_q[Depth];
-
-  // coefficient signs
-  function automatic int magnitude(int value);
-    return (value < 0) ? -value : value;
-  endfunction
-
-  function automatic logic [Products-1:0] negative_taps();
-    logic [Products-1:0] flags;
-    for (int k = 0; k < Hb2Half; k++) begin
-      flags[k] = Hb2Side[k] < 0;
-    end
-    flags[Hb2Half] = Hb2Center < 0;
-    return flags;
-  endfunction
-
-  localparam logic [Products-1:0] Negative = negative_taps();
-
-  function automatic acc_t signed_pair(prod_t first, prod_t second, logic first_negative,
-                                       logic second_negative);
-    if (first_negative && second_negative) begin
-      return -acc_t'(first) - acc_t'(second);
-    end else if (first_negative) begin
-      return acc_t'(second) - acc_t'(first);
-    end else if (second_negative) begin
-      return acc_t'(first) - acc_t'(second);
-    end
-    return acc_t'(first) + acc_t'(second);
-  endfunction
 
   // carrier c delivers its even sample while carrier c + 2 delivers its odd one,
   // timed so that the result of carrier c leaves in slot c
@@ -138,70 +130,86 @@ module iw_ddc_hb2
     center_q <= center;
   end
 
-  // constant multiply by the magnitude, because a negative constant
-  // sign-extended to the product width adds a partial product for nearly
-  // every bit. the sign is applied in the first adder stage. the constant is
-  // taken in signed digits, which saves a fifth of the partial products.
+  // Constant multiply in signed digits, the positive digits added first, so that a negative
+  // coefficient costs no extra negation. Each product register holds only the bits of its own
+  // coefficient.
   function automatic prod_t times(pre_t value, logic [31:0] plus, logic [31:0] minus);
     prod_t product = '0;
-    for (int b = 0; b <= CoefW; b++) begin
+    for (int b = 0; b <= DigitW; b++) begin
       if (plus[b]) begin
         product = product + (prod_t'(value) <<< b);
-      end else if (minus[b]) begin
+      end
+    end
+    for (int b = 0; b <= DigitW; b++) begin
+      if (minus[b]) begin
         product = product - (prod_t'(value) <<< b);
       end
     end
     return product;
   endfunction
 
-  typedef logic [Products-1:0][31:0] digits_t;
+  for (genvar k = 0; k < Hb2Half; k++) begin : g_side
+    localparam int Coef = Hb2Side[k];
+    localparam int unsigned W = PreW + $clog2((Coef < 0 ? -Coef : Coef) + 1);
+    localparam logic [31:0] Plus = signed_digits(Coef < 0 ? -Coef : Coef, Coef < 0);
+    localparam logic [31:0] Minus = signed_digits(Coef < 0 ? -Coef : Coef, Coef >= 0);
 
-  function automatic digits_t digit_table(bit negative);
-    digits_t table_value;
-    for (int k = 0; k < Hb2Half; k++) begin
-      table_value[k] = signed_digits(magnitude(Hb2Side[k]), negative);
+    logic signed [W-1:0] re_q;
+    logic signed [W-1:0] im_q;
+
+    always_ff @(posedge clk_i) begin
+      re_q <= W'(times(pre_q[k].re, Plus, Minus));
+      im_q <= W'(times(pre_q[k].im, Plus, Minus));
     end
-    table_value[Hb2Half] = signed_digits(magnitude(Hb2Center), negative);
-    return table_value;
-  endfunction
 
-  localparam digits_t Plus = digit_table(1'b0);
-  localparam digits_t Minus = digit_table(1'b1);
+    assign prod[k].re = prod_t'(re_q);
+    assign prod[k].im = prod_t'(im_q);
+  end
+
+  localparam int unsigned CenterW = Hb1W + $clog2((Hb2Center < 0 ? -Hb2Center : Hb2Center) + 1);
+  localparam logic [31:0] CenterPlus = signed_digits(
+      Hb2Center < 0 ? -Hb2Center : Hb2Center, Hb2Center < 0
+  );
+  localparam logic [31:0] CenterMinus = signed_digits(
+      Hb2Center < 0 ? -Hb2Center : Hb2Center, Hb2Center >= 0
+  );
+
+  logic signed [CenterW-1:0] center_re_q;
+  logic signed [CenterW-1:0] center_im_q;
 
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < Hb2Half; k++) begin
-      prod_q[k].re <= times(pre_q[k].re, Plus[k], Minus[k]);
-      prod_q[k].im <= times(pre_q[k].im, Plus[k], Minus[k]);
-    end
-    prod_q[Hb2Half].re <= times(pre_t'(center_q.re), Plus[Hb2Half], Minus[Hb2Half]);
-    prod_q[Hb2Half].im <= times(pre_t'(center_q.im), Plus[Hb2Half], Minus[Hb2Half]);
+    center_re_q <= CenterW'(times(pre_t'(center_q.re), CenterPlus, CenterMinus));
+    center_im_q <= CenterW'(times(pre_t'(center_q.im), CenterPlus, CenterMinus));
   end
+
+  assign prod[Hb2Half].re = prod_t'(center_re_q);
+  assign prod[Hb2Half].im = prod_t'(center_im_q);
 
   // adder tree, twelve to one, with rounding
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < 6; k++) begin
-      sum6_q[k].re <= signed_pair(prod_q[2*k].re, prod_q[2*k+1].re, Negative[2*k], Negative[2*k+1]);
-      sum6_q[k].im <= signed_pair(prod_q[2*k].im, prod_q[2*k+1].im, Negative[2*k], Negative[2*k+1]);
+      sum6_q[k].re <= Sum6W'(prod[2*k].re) + Sum6W'(prod[2*k+1].re);
+      sum6_q[k].im <= Sum6W'(prod[2*k].im) + Sum6W'(prod[2*k+1].im);
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < 3; k++) begin
-      sum3_q[k].re <= sum6_q[2*k].re + sum6_q[2*k+1].re;
-      sum3_q[k].im <= sum6_q[2*k].im + sum6_q[2*k+1].im;
+      sum3_q[k].re <= Sum3W'(sum6_q[2*k].re) + Sum3W'(sum6_q[2*k+1].re);
+      sum3_q[k].im <= Sum3W'(sum6_q[2*k].im) + Sum3W'(sum6_q[2*k+1].im);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    sum2_q[0].re <= sum3_q[0].re + sum3_q[1].re;
-    sum2_q[0].im <= sum3_q[0].im + sum3_q[1].im;
-    sum2_q[1].re <= sum3_q[2].re + acc_t'(1 << (Shift - 1));
-    sum2_q[1].im <= sum3_q[2].im + acc_t'(1 << (Shift - 1));
+    sum2_q[0].re <= Sum2W'(sum3_q[0].re) + Sum2W'(sum3_q[1].re);
+    sum2_q[0].im <= Sum2W'(sum3_q[0].im) + Sum2W'(sum3_q[1].im);
+    sum2_q[1].re <= Sum2W'(sum3_q[2].re) + Sum2W'(1 << (Shift - 1));
+    sum2_q[1].im <= Sum2W'(sum3_q[2].im) + Sum2W'(1 << (Shift - 1));
   end
 
   always_ff @(posedge clk_i) begin
-    acc_q.re <= sum2_q[0].re + sum2_q[1].re;
-    acc_q.im <= sum2_q[0].im + sum2_q[1].im;
+    acc_q.re <= AccW'(sum2_q[0].re) + AccW'(sum2_q[1].re);
+    acc_q.im <= AccW'(sum2_q[0].im) + AccW'(sum2_q[1].im);
   end
 
   // carrier alongside the pipeline, reset as if the slot counter had run before reset
@@ -219,7 +227,7 @@ module iw_ddc_hb2
   end
 
   // shift and saturate
-  function automatic sample_t saturate(acc_t value);
+  function automatic sample_t saturate(logic signed [AccW-1:0] value);
     shifted_t shifted;
     shifted = shifted_t'(value >>> Shift);
     if (shifted > shifted_t'(sample_t'({1'b0, {(SampleW - 1) {1'b1}}}))) begin

@@ -14,7 +14,11 @@ module iw_ddc_mixer
 
   `include "iw_assert.svh"
 
-  typedef logic signed [MixW-1:0] mix_t;
+  // The rotated sample stays below 2^(FeW + GuardBits - 1) x 1.65 in magnitude, so the
+  // iterations carry one bit fewer than the mixer output.
+  localparam int unsigned CordicW = MixW - 1;
+
+  typedef logic signed [CordicW-1:0] mix_t;
   typedef logic signed [AngleW-1:0] angle_t;
 
   localparam int unsigned LowW = FreqWordW / 2;
@@ -165,8 +169,8 @@ module iw_ddc_mixer
 
   // conjugation
   always_ff @(posedge clk_i) begin
-    mix_q.re <= x_q[CordicStages];
-    mix_q.im <= invert_pipe_q[CordicStages] ? -y_q[CordicStages] : y_q[CordicStages];
+    mix_q.re <= MixW'(x_q[CordicStages]);
+    mix_q.im <= MixW'(invert_pipe_q[CordicStages] ? -y_q[CordicStages] : y_q[CordicStages]);
   end
 
   assign mix_o = mix_q;
