@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Unit smoke test of iw_ddc: tones per carrier, bit-exact model, restart isolation."""
+"""Unit test of iw_ddc: tones per carrier, bit-exact model, restart isolation, output saturation."""
 import argparse
 import os
 import subprocess
@@ -21,6 +21,8 @@ WINDOW_START = 2000
 RESTART_CARRIER = 1
 RESTART_CYCLE = 12001
 CYCLES = WINDOW_START + 4 * FFT_LEN + 1800
+SATURATION_OFFSETS = (100, -37, 211, 64)
+OUT_LIMIT = 1 << 15
 ALIAS_LIMIT_DB = -74.0
 SPUR_LIMIT_DB = -90.0
 GAIN_LIMIT_DB = 0.01
@@ -56,6 +58,24 @@ def stimulus(with_restart):
     ok[tail + 500:tail + 510, 2] = 0
     if with_restart:
         restart[RESTART_CYCLE, RESTART_CARRIER] = 1
+    return valid, data, ok, invert, word, restart
+
+
+def saturating_stimulus():
+    """Full-scale square waves near each carrier's NCO frequency. The fundamental of a square wave
+    is 4/pi times its amplitude, so the output phasor passes both limits of both parts."""
+    n = np.arange(CYCLES)
+    valid = np.ones((CYCLES, 4), dtype=np.int64)
+    ok = np.ones((CYCLES, 4), dtype=np.int64)
+    invert = np.zeros((CYCLES, 4), dtype=np.int64)
+    word = np.zeros((CYCLES, 4), dtype=np.int64)
+    restart = np.zeros((CYCLES, 4), dtype=np.int64)
+    data = np.zeros((CYCLES, 4), dtype=np.int64)
+    for c, (step, _, _, inv, _) in enumerate(CARRIERS):
+        word[:, c] = step * WORD_STEP
+        invert[:, c] = inv
+        phase = 2 * np.pi * (step + SATURATION_OFFSETS[c]) * n / (4 * FFT_LEN) + 0.3 * c
+        data[:, c] = np.where(np.cos(phase) >= 0, (1 << 15) - 1, -(1 << 15))
     return valid, data, ok, invert, word, restart
 
 
@@ -162,8 +182,8 @@ def main():
     verdicts = []
 
     runs = {}
-    for name, with_restart in (("plain", False), ("restart", True)):
-        stim = stimulus(with_restart)
+    cases = (("plain", stimulus(False)), ("restart", stimulus(True)), ("saturation", saturating_stimulus()))
+    for name, stim in cases:
         path = os.path.join(args.work, f"stim_{name}.txt")
         write_stimulus(path, *stim)
         rows = simulate(args.sim, path, os.path.join(args.work, f"out_{name}.txt"), args.seed)
@@ -187,6 +207,14 @@ def main():
         verdicts.append((f"{name}-model", valid_ok and data_ok))
 
     analyze(runs["plain"][1], verdicts)
+
+    # every carrier reaches both output limits in both parts
+    rows = runs["saturation"][1]
+    for c in range(4):
+        mine = (rows[:, 0] == 1) & (rows[:, 1] == c)
+        hits = [int((rows[mine, part] == limit).sum()) for part in (2, 3) for limit in (OUT_LIMIT - 1, -OUT_LIMIT)]
+        print(f"MEASURED ddc saturation carrier{c} samples at re max, re min, im max, im min {hits}")
+        verdicts.append((f"saturation-carrier{c}-limits", min(hits) > 0))
 
     plain = runs["plain"][1]
     restarted = runs["restart"][1]

@@ -229,13 +229,16 @@ module iw_ddc_hb2
   // shift and saturate
   function automatic sample_t saturate(logic signed [AccW-1:0] value);
     shifted_t shifted;
+    sample_t  result;
     shifted = shifted_t'(value >>> Shift);
     if (shifted > shifted_t'(sample_t'({1'b0, {(SampleW - 1) {1'b1}}}))) begin
-      return {1'b0, {(SampleW - 1) {1'b1}}};
+      result = {1'b0, {(SampleW - 1) {1'b1}}};
     end else if (shifted < shifted_t'(sample_t'({1'b1, {(SampleW - 1) {1'b0}}}))) begin
-      return {1'b1, {(SampleW - 1) {1'b0}}};
+      result = {1'b1, {(SampleW - 1) {1'b0}}};
+    end else begin
+      result = sample_t'(shifted);
     end
-    return sample_t'(shifted);
+    return result;
   endfunction
 
   assign data_o.re = saturate(acc_q.re);
