@@ -76,8 +76,8 @@ module iw_ddc_hb2
   carrier_t odd_carrier;
   hb1_cplx_t even_in;
   hb1_cplx_t odd_in;
-  hb1_cplx_t even_q[EvenLineLen];
-  hb1_cplx_t odd_q[OddLineLen];
+  hb1_cplx_t [EvenLineLen-1:0] even_q;
+  hb1_cplx_t [OddLineLen-1:0] odd_q;
   hb1_cplx_t tap[EvenLen];
   hb1_cplx_t center;
 
@@ -100,16 +100,11 @@ module iw_ddc_hb2
   // Both lines shift every clock and hold the carriers interleaved, so the k-th older even sample
   // of the carrier in turn sits 4k - 1 entries down the even line and its centre sample at the
   // end of the odd line. A restart does not clear them. Until every sample of the taps is from
-  // after the restart the run counters mark the carrier's outputs invalid and zero.
+  // after the restart the run counters mark the carrier's outputs invalid and zero. The lines are
+  // packed, because synthesis took the unpacked even line for a RAM of 128 words.
   always_ff @(posedge clk_i) begin
-    even_q[0] <= even_in;
-    for (int k = 1; k < EvenLineLen; k++) begin
-      even_q[k] <= even_q[k-1];
-    end
-    odd_q[0] <= odd_in;
-    for (int k = 1; k < OddLineLen; k++) begin
-      odd_q[k] <= odd_q[k-1];
-    end
+    even_q <= {even_q[EvenLineLen-2:0], even_in};
+    odd_q  <= {odd_q[OddLineLen-2:0], odd_in};
   end
 
   // taps of the carrier in turn
