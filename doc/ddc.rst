@@ -182,8 +182,9 @@ A_i is atan(2^-i) / (2 pi) x 2^24 rounded to the nearest integer:
      - 17
      - 20
 
-X and Y are 22-bit signed registers and z is a 24-bit signed value. None
-of them can overflow for any 16-bit input. The mixer output is
+X and Y are 21-bit signed registers and z is a 24-bit signed value. X and
+Y stay below 2^19 K (about 863,400) in magnitude, so none of them can
+overflow for any 16-bit input. The mixer output is carried at 22 bits:
 
 .. code-block:: text
 
@@ -383,12 +384,10 @@ Restart
 
 restart_i[c] clears, at the end of the cycle in which it is high, the phase
 register and the run counter of carrier c, and nothing of the other carriers.
-The HB1 delay line of carrier c is cleared one cycle later, from a registered
-copy of the pulse. The HB2 delay lines are not cleared. The other three
-carriers' outputs are bit-identical to a run without the restart. Samples of
-carrier c still in the CORDIC, the filter pipelines and the HB2 lines are not
-flushed. They only reach outputs that the run counter already marks as
-invalid, whose data are zero.
+The other three carriers' outputs are bit-identical to a run without the
+restart. Samples of carrier c still in the CORDIC, the delay lines of both
+halfbands and the filter pipelines are not flushed. They only reach outputs
+that the run counter already marks as invalid, whose data are zero.
 
 Implementation
 --------------
@@ -426,11 +425,16 @@ a clear or a carrier multiplexer.
 
 Each HB1 operand has its own toggling real/imaginary select, not decoded
 from the slot counter, because one decoder would drive several thousand
-loads. Both halfbands multiply by the magnitude of each coefficient and
-apply the sign in the first adder stage. Each constant multiplier adds the
-shifted operand for every non-zero digit of the constant's non-adjacent
-(signed-digit) form, which needs a fifth fewer partial products than its
-binary form.
+loads. Each constant multiplier adds the shifted operand for every non-zero
+digit of the constant's non-adjacent (signed-digit) form, which needs a
+fifth fewer partial products than its binary form. The sign of a negative
+coefficient swaps its positive and negative digits, and the positive digits
+are added first, so the products are signed and the adder trees only add.
+Every side-tap product register is as wide as its coefficient needs (27 to
+38 bits in HB2, 31 to 38 bits in HB1), and each adder level is one bit
+wider than the level before, so every sum is exact and no bit above it is
+built. The HB2 delay lines are packed vectors, because synthesis took the
+unpacked even line for a RAM of 128 words.
 
 The CORDIC angle narrows from stage to stage. With |z_0| <= 2^21 and
 |z_(i+1)| <= max(A_i, |z_i| - A_i), stage i + 1 holds z in as many bits as
@@ -457,14 +461,19 @@ The unit testbench (make test-ddc) drives one carrier per slot, each with a
 wanted tone and an interferer of equal amplitude (9,600) placed in a stopband
 of HB1 or HB2, for 8,192 output samples per carrier. All frequencies lie on
 the grid of the 8,192-point transform, so the spectrum is free of leakage. A
-second run restarts carrier 1 at cycle 12,001. The test checks:
+second run restarts carrier 1 at cycle 12,001. A third run drives every
+carrier with a full-scale square wave a few grid steps from its NCO
+frequency. Its fundamental is 4/pi times full scale, so the output phasor
+turns slowly beyond both limits of both parts. The test checks:
 
-* every output sample of both runs bit-exactly against a model written from
-  this page (valid, slot and data),
+* every output sample of the three runs bit-exactly against a model written
+  from this page (valid, slot and data),
 * frequency, gain, the worst in-band image or alias and the worst other
   in-band spur of each carrier, with numpy,
 * that the three other carriers are bit-identical with and without the
-  restart, and that carrier 1 is invalid until it has settled.
+  restart, and that carrier 1 is invalid until it has settled,
+* that in the third run every carrier reaches both saturation limits in
+  both parts.
 
 .. list-table::
    :header-rows: 1
@@ -496,6 +505,9 @@ second run restarts carrier 1 at cycle 12,001. The test checks:
    * - other carriers across a restart
      - bit-identical
      - bit-identical
+   * - output samples at each limit, every carrier and part
+     - at least one
+     - 2,011 to 2,179
 
 HB1 cannot saturate from the unit's inputs, so its saturation is tested on
 iw_ddc_hb1 alone (make test-ddc-hb1-saturation). The test drives the mixer

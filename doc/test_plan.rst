@@ -46,7 +46,7 @@ Features and tests
      - ``make test-ddc``, ``make test-ddc-model-match``,
        ``make test-ddc-hb1-saturation``, ``make formal-ddc-hb2-v0`` to ``v3``,
        ``make formal-ddc-whole-v0`` to ``v3``
-     - bit-exact against the DDC model, saturation of the first halfband,
+     - bit-exact against the DDC model, saturation of both halfbands,
        isolation of the time-shared halfband and of the whole DDC at reduced
        size
    * - Correlator, framer, derotation, integer offset search
