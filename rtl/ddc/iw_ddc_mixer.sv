@@ -40,8 +40,13 @@ module iw_ddc_mixer
   logic [1:0] quadrant;
   mix_t scaled;
 
-  mix_t x_q[CordicStages+1];
-  mix_t y_q[CordicStages+1];
+  logic [1:0] quadrant_q;
+  mix_t plus_q;
+  mix_t minus_q;
+  logic x_first_positive;
+  logic y_first_positive;
+  mix_t x_q[1:CordicStages];
+  mix_t y_q[1:CordicStages];
   angle_t z_q[CordicStages];
   logic invert_pipe_q[CordicStages+1];
   mix_cplx_t mix_q;
@@ -94,46 +99,66 @@ module iw_ddc_mixer
   assign scaled   = mix_t'(sample_q) <<< GuardBits;
 
   always_ff @(posedge clk_i) begin
-    unique case (quadrant)
-      2'd0: begin
-        x_q[0] <= scaled;
-        y_q[0] <= '0;
-      end
-      2'd1: begin
-        x_q[0] <= '0;
-        y_q[0] <= -scaled;
-      end
-      2'd2: begin
-        x_q[0] <= -scaled;
-        y_q[0] <= '0;
-      end
-      default: begin
-        x_q[0] <= '0;
-        y_q[0] <= scaled;
-      end
-    endcase
+    quadrant_q <= quadrant;
+    plus_q <= scaled;
+    minus_q <= -scaled;
     z_q[0] <= angle_t'(signed'({~rounded[AngleW-3], rounded[AngleW-4:0]}));
     invert_pipe_q[0] <= invert_q;
   end
 
-  // cordic iterations, rotating by -z. a subtraction is written as an addition between
-  // inversions, a - b = ~(~a + b), so that each stage holds one adder per word.
-  mix_t x_in[CordicStages], y_in[CordicStages];
-  mix_t x_sum[CordicStages], y_sum[CordicStages];
   logic negative[CordicStages];
 
   always_comb begin
     for (int i = 0; i < CordicStages; i++) begin
       negative[i] = z_q[i][AngleW-1];
-      x_in[i] = negative[i] ? ~x_q[i] : x_q[i];
-      y_in[i] = negative[i] ? y_q[i] : ~y_q[i];
+    end
+  end
+
+  // The quarter-turn rotation leaves X0 or Y0 at zero, so the first iteration only gives each
+  // word the sign of the scaled sample and needs no adder.
+  always_comb begin
+    unique case (quadrant_q)
+      2'd0: begin
+        x_first_positive = 1'b1;
+        y_first_positive = negative[0];
+      end
+      2'd1: begin
+        x_first_positive = negative[0];
+        y_first_positive = 1'b0;
+      end
+      2'd2: begin
+        x_first_positive = 1'b0;
+        y_first_positive = !negative[0];
+      end
+      default: begin
+        x_first_positive = !negative[0];
+        y_first_positive = 1'b1;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    x_q[1] <= x_first_positive ? plus_q : minus_q;
+    y_q[1] <= y_first_positive ? plus_q : minus_q;
+    invert_pipe_q[1] <= invert_pipe_q[0];
+  end
+
+  // cordic iterations, rotating by -z. a subtraction is written as an addition between
+  // inversions, a - b = ~(~a + b), so that each stage holds one adder per word.
+  mix_t x_in[1:CordicStages-1], y_in[1:CordicStages-1];
+  mix_t x_sum[1:CordicStages-1], y_sum[1:CordicStages-1];
+
+  always_comb begin
+    for (int i = 1; i < CordicStages; i++) begin
+      x_in[i]  = negative[i] ? ~x_q[i] : x_q[i];
+      y_in[i]  = negative[i] ? y_q[i] : ~y_q[i];
       x_sum[i] = x_in[i] + (y_q[i] >>> i);
       y_sum[i] = y_in[i] + (x_q[i] >>> i);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int i = 0; i < CordicStages; i++) begin
+    for (int i = 1; i < CordicStages; i++) begin
       x_q[i+1] <= negative[i] ? ~x_sum[i] : x_sum[i];
       y_q[i+1] <= negative[i] ? y_sum[i] : ~y_sum[i];
       invert_pipe_q[i+1] <= invert_pipe_q[i];
