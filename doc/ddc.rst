@@ -440,7 +440,10 @@ The CORDIC angle narrows from stage to stage. With |z_0| <= 2^21 and
 |z_(i+1)| <= max(A_i, |z_i| - A_i), stage i + 1 holds z in as many bits as
 that bound needs (23 bits down to 7), and the upper bits of the 24-bit value
 are sign copies. Each stage writes a subtraction as an addition between
-inversions, so it holds one adder per word.
+inversions, so it holds one adder per word. The quarter-turn step leaves X0
+or Y0 at zero, so X1 and Y1 are each 16 x or -16 x. The first iteration
+therefore registers both values and selects one for each word by the
+quadrant and the sign of z0, with no adder.
 
 The phase accumulator is split into two 16-bit halves with the upper half
 one clock behind, so nco_word passes only a 16-bit adder before a register.
