@@ -335,7 +335,7 @@ aligned with the first carrier's transform window, so that energy leaks into
 the outermost active subcarriers, as the carrier's own mirror does at an NCO
 frequency below 9.6 MHz (Gain and scaling).
 
-Between 19.2 and 33.75 MHz a part of the second carrier lies between 26.475
+Between 19.2 and 38.4 MHz a part of the second carrier lies between 26.475
 and 31.125 MHz, where HB1 is still in its transition band. HB1 folds it into
 the HB2 transition band, and it lands in the output band between 7.275 and
 9.6 MHz, never on an active subcarrier, at least 54.6 dB down through both
