@@ -512,8 +512,8 @@ turns slowly beyond both limits of both parts. The test checks:
      - at least one
      - 2,011 to 2,179
 
-The top-level cases of ``make coverage`` reach every line (149) and every
-branch (42) of rtl/ddc. The function that bounds the CORDIC angle is
+The top-level cases of ``make coverage`` reach every line (159) and every
+branch (46) of rtl/ddc. The function that bounds the CORDIC angle is
 evaluated only at elaboration and is excluded.
 
 HB1 cannot saturate from the unit's inputs, so its saturation is tested on
