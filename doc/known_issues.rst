@@ -80,18 +80,24 @@ Failing tests
        sample's carrier one stage earlier, which is safe because samples of
        one carrier are at least four clocks apart, would take the select out
        of the path; it was not built in this landing. The other units meet
-       unit by unit: iw_chest +0.81 ns, iw_ddc +0.54 ns, iw_eq +1.37 ns,
-       iw_csr +1.75 ns and iw_fft +1.25 ns (``make synth-unit``). ``make synth`` of the full design was started
+       unit by unit: iw_chest +0.81 ns, iw_ddc +5.02 ns (mapped at the slow
+       corner), iw_eq +1.37 ns, iw_csr +1.75 ns and iw_fft +1.25 ns (``make synth-unit``). ``make synth`` of the full design was started
        on the RTL at the start of this landing and had not finished when it
        landed.
    * - Size
-     - About 1.15 million cells by unit figures: iw_fe 290,328 (stage 1
+     - About 1.05 million cells by unit figures: iw_fe 290,328 (stage 1
        145,071 and each stage 2 34,392 to 35,845), iw_chest 254,622 (up
        from 218,008 for the twelve-tap frequency interpolation), iw_ddc
-       210,487, iw_sync 193,247, iw_fft 136,000, iw_eq 43,301 and iw_csr
-       11,917 (``make synth-unit``). The submodules of iw_ddc add up to
-       146,746 cells in ``make pnr-floorplan`` runs, against 210,487 for the
-       unit, which is not explained.
+       122,039 (before the first CORDIC iteration lost its adders), iw_sync
+       193,247, iw_fft 136,000, iw_eq 43,301 and iw_csr 11,917
+       (``make synth-unit``). An earlier iw_ddc figure of 210,487 cells is
+       not reproduced: the DDC RTL that was current when it was recorded
+       gives 131,978 cells mapped at the slow corner and 131,513 at the
+       typical corner, and in both the modules add up to the unit with 234
+       cells of its own. The ``make pnr-floorplan`` figures of its modules
+       (146,746 in all) are higher than their share of the unit, because
+       the floorplan gives each of the 16,561 flops without a reset its own
+       tie cell.
 
 Features not yet built or not yet run
 -------------------------------------
