@@ -95,9 +95,10 @@ Failing tests
        gives 131,978 cells mapped at the slow corner and 131,513 at the
        typical corner, and in both the modules add up to the unit with 234
        cells of its own. The ``make pnr-floorplan`` figures of its modules
-       (146,746 in all) are higher than their share of the unit, because
-       the floorplan gives each of the 16,561 flops without a reset its own
-       tie cell.
+       (146,746 in all) exceed their share of the unit by about one cell
+       for each flop without a reset (16,561 in the unit), which fits the
+       floorplan's repair giving each tied reset pin its own tie cell. No
+       floorplan was run to confirm this.
 
 Features not yet built or not yet run
 -------------------------------------
