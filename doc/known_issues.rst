@@ -20,9 +20,9 @@ Failing tests
        netlist, setup at the slow corner and hold at the fast corner. It
        has not run to its end on this landing, because the unit syntheses
        waited behind other synthesis runs on the shared build machine and
-       iw_fe alone takes over an hour. iw_ddc_hb2's shift line is now a
-       listed exception of the memory check, which has not yet run on the
-       flow's netlist of iw_ddc.
+       iw_fe alone takes over an hour. iw_ddc_hb2's delay lines are now packed
+       vectors that synthesis keeps as shift registers, and the memory check
+       passes on the netlist of ``make synth-unit SYN_UNIT=ddc``.
    * - ``make synth-unit`` fails
      - Outside CI. Hold at the fast corner is checked before placement
        with an ideal clock, and both tops run on this landing fail it at
@@ -114,18 +114,25 @@ Failing tests
        sample's carrier one stage earlier, which is safe because samples of
        one carrier are at least four clocks apart, would take the select out
        of the path; it was not built in this landing. The other units meet
-       unit by unit: iw_chest +0.81 ns, iw_ddc +0.54 ns, iw_eq +1.37 ns,
-       iw_csr +1.75 ns and iw_fft +1.25 ns (``make synth-unit``). ``make synth`` of the full design was started
+       unit by unit: iw_chest +0.81 ns, iw_ddc +5.02 ns (mapped at the slow
+       corner), iw_eq +1.37 ns, iw_csr +1.75 ns and iw_fft +1.25 ns (``make synth-unit``). ``make synth`` of the full design was started
        on the RTL at the start of this landing and had not finished when it
        landed.
    * - Size
-     - About 1.15 million cells by unit figures: iw_fe 290,328 (stage 1
+     - About 1.05 million cells by unit figures: iw_fe 290,328 (stage 1
        145,071 and each stage 2 34,392 to 35,845), iw_chest 254,622 (up
        from 218,008 for the twelve-tap frequency interpolation), iw_ddc
-       210,487, iw_sync 193,247, iw_fft 136,000, iw_eq 43,301 and iw_csr
-       11,917 (``make synth-unit``). The submodules of iw_ddc add up to
-       146,746 cells in ``make pnr-floorplan`` runs, against 210,487 for the
-       unit, which is not explained.
+       122,039 (before the first CORDIC iteration lost its adders), iw_sync
+       193,247, iw_fft 136,000, iw_eq 43,301 and iw_csr 11,917
+       (``make synth-unit``). An earlier iw_ddc figure of 210,487 cells is
+       not reproduced: the DDC RTL that was current when it was recorded
+       gives 131,978 cells mapped at the slow corner and 131,513 at the
+       typical corner, and in both the modules add up to the unit with 234
+       cells of its own. The ``make pnr-floorplan`` figures of its modules
+       (146,746 in all) exceed their share of the unit by about one cell
+       for each flop without a reset (16,561 in the unit), which fits the
+       floorplan's repair giving each tied reset pin its own tie cell. No
+       floorplan was run to confirm this.
 
 Features not yet built or not yet run
 -------------------------------------
@@ -278,10 +285,6 @@ Weaknesses found and left
      - It is built from the logarithms of |H|^2 and the noise variance
        separately, so it is monotonic in each and within 1.67 steps of the
        ideal function of their ratio, not strictly a function of the ratio.
-   * - iw_ddc timing margin
-     - The worst internal path has +0.54 ns. An equivalent form of the HB2
-       delay lines missed by 1.5 ns, so the margin depends on how synthesis
-       structures the single-stage constant products.
    * - First halfband saturation
      - It cannot be reached from iw_ddc's inputs, so
        ``make test-ddc-hb1-saturation`` drives iw_ddc_hb1 alone.
