@@ -72,18 +72,21 @@ input is X[n] = 64 x[n].
 Arithmetic
 ----------
 
-Three operators are used. For an integer p and a shift s:
+Four operators are used. For an integer p and a shift s:
 
 * trunc(p, s) divides p by 2^s and truncates toward zero (magnitude
   truncation), so trunc(-5, 1) = -2.
+* floor(p, s) = floor(p / 2^s), so floor(-5, 1) = -3. For s <= 0 it is the
+  exact product p 2^(-s).
 * round(p, s) = floor((p + 2^(s-1)) / 2^s), rounding to nearest with ties
   toward plus infinity.
 * sat(v, w) clamps v to the signed w-bit range.
 
-Quantizers inside a recursion are always trunc, because it makes the
+The quantizer that ends a recursion is always trunc, because it makes the
 magnitude of the state fall strictly under zero input, so no limit cycle can
-exist. Every other narrowing uses round. Every sum is computed exactly before
-it is quantized.
+exist. The look-ahead loop also floors the terms of its product to its guard
+bits, which the decay condition under Allpass sections allows for. Every other
+narrowing uses round. Every sum is computed exactly before it is quantized.
 
 Allpass sections
 ----------------
@@ -101,27 +104,53 @@ The serial section computes one output per sample:
    y[n] = sat(trunc(C X[n] + 2^14 X[n-1] - C y[n-1], 14), 20)
 
 The look-ahead section is used where a branch runs at two samples per clock.
-The recursion is unfolded once, so each loop spans two samples:
+The recursion is unfolded once, so each loop spans two samples. The loop sum
+keeps G = 6 guard bits below the section word (GuardW in the coefficient
+package):
 
 .. code-block:: text
 
    v[n] = 2^14 C X[n] + (2^28 - C^2) X[n-1] - 2^14 C X[n-2]
-   y[n] = sat(trunc(v[n] + C^2 y[n-2], 28), 20)
+   V[n] = round(v[n], 28 - G)
+   P[n] = sum of floor(d_i y[n-2] 2^(e_i), 28 - G) over the digits d_i 2^(e_i) of C^2
+   y[n] = sat(trunc(V[n] + P[n], G), 20)
 
-Its terms C^2, 2^28 - C^2 and 2^14 C are the exact products of the quantized
-coefficient and are formed in the RTL from C itself. With unlimited word
-length it has exactly the transfer function of the serial section. Sample n
-and sample n + 1 arrive in the same clock, so the even and odd samples form
-two independent loops, each holding one constant multiply by C^2 and one add.
-v[n] is formed over two clocks as 2^14 C (X[n] - X[n-2]) + (2^28 - C^2)
-X[n-1], which is the same integer. The first clock registers the product of
-the difference together with X[n-1], and the second adds the product of
-X[n-1] and registers v[n].
+The digits d_i (plus or minus one) at positions e_i are the canonic
+signed-digit form of C^2, the unique form with no two adjacent nonzero
+digits. A digit at e_i >= 28 - G gives an exact term, and each digit below
+that position gives a term floored to the guard grid. The terms C^2,
+2^28 - C^2 and 2^14 C are the exact products of the quantized coefficient
+and are formed in the RTL from C itself. Without its quantizers the section
+has exactly the transfer function of the serial section. Sample n and sample
+n + 1 arrive in the same clock, so the even and odd samples form two
+independent loops, each holding one shift-add multiply by C^2 and one add
+of 28 bits. v[n] is formed over two clocks as 2^14 C (X[n] - X[n-2]) +
+(2^28 - C^2) X[n-1] + 2^(27 - G), which is the same integer before the
+rounding. The first clock registers the difference X[n] - X[n-2] and the
+product of X[n-1], and the second adds the product of the difference and
+the rounding offset and registers V[n].
 
 The loop register holds y[n-2] as a base b and a one-bit increment c, with
 y[n-2] = b + c. The loop multiplies both parts, so the increment that the
-truncation may add is not computed inside the loop. An output register takes
-b + c one clock later.
+truncation may add is not computed inside the loop. A floored term of b + c
+is taken from b and corrected by one bit: floor((b + c) / 2^r) is
+floor(b / 2^r) plus one when c is set and the low r bits of b are all ones,
+and floor(-(b + c) / 2^r) is the bitwise complement of floor(b / 2^r) plus
+one when c is clear and the low r bits of b are zero. An output register
+takes b + c one clock later.
+
+Each floored term is low by less than one guard LSB, so with k floored
+digits and zero input P[n] lies within k guard LSB below a^2 y[n-2] 2^G,
+on the side toward minus infinity. Truncation toward zero then lowers
+|y| from every nonzero value, and no limit cycle exists, when
+
+.. code-block:: text
+
+   C^2 2^G + k 2^28 <= 2^(28+G)
+
+for every loop. G = 6 is the fewest guard bits for which every halfband
+coefficient meets it. The largest coefficient, 15179, floors k = 6 digits
+and allows up to 9.07.
 
 Section forms
 ~~~~~~~~~~~~~
@@ -143,7 +172,7 @@ integer in every form, so the forms are bit-exact with the equations above.
      - 1
    * - look-ahead
      - stage-1 halfband
-     - C^2 y[n-2] added to the registered v[n]
+     - P[n] added to the registered V[n]
      - 1
    * - single-multiplier
      - stage 2
@@ -167,9 +196,10 @@ All three forms share one quantizer (iw_fe_quantize), which truncates the
 loop sum toward zero and then saturates it to 20 bits. A negative quotient
 with a nonzero remainder is incremented, and the range checks are made on
 the quotient before that increment, so they do not wait for its carry. The
-quantizer also gives its result as the base and increment used by the
-look-ahead loop. The increment is set only with a negative base, so b + c
-never wraps.
+quantizer also gives its result as the base and increment that the
+look-ahead and serial loops hold. The increment is set only with a negative
+base, so b + c never wraps. The serial section multiplies b and c like the
+look-ahead section, and its output is b + c.
 
 .. list-table::
    :header-rows: 1
@@ -196,14 +226,14 @@ Coefficients
      - Section 2
    * - halfband
      - 0
-     - 1018
+     - 1021
      - 6906
-     - 12773
+     - 12768
    * - halfband
      - 1
-     - 3634
-     - 10053
-     - 15181
+     - 3639
+     - 10048
+     - 15179
    * - fourth-band
      - 0
      - 281
@@ -224,6 +254,57 @@ Coefficients
      - 3225
      - 10110
      - 15809
+
+Each halfband section of stage 1 is a look-ahead loop. The table gives the
+nonzero canonic signed digits of each constant (``make fe-filters``). The
+loop adds V[n] and one term per digit of C^2, of which those below
+position 22 (below 2^-6 in a^2) are floored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Branch, section
+     - C
+     - Digits of C
+     - Digits of C^2 (loop)
+     - Floored loop digits
+     - Digits of 2^28 - C^2
+   * - 0, 0
+     - 1021
+     - 3
+     - 5
+     - 5
+     - 6
+   * - 0, 1
+     - 6906
+     - 5
+     - 8
+     - 6
+     - 9
+   * - 0, 2
+     - 12768
+     - 4
+     - 6
+     - 3
+     - 6
+   * - 1, 0
+     - 3639
+     - 5
+     - 8
+     - 6
+     - 9
+   * - 1, 1
+     - 10048
+     - 4
+     - 5
+     - 3
+     - 5
+   * - 1, 2
+     - 15179
+     - 7
+     - 9
+     - 6
+     - 8
 
 The halfband is H(z) = (A0(z^2) + z^-1 A1(z^2)) / 2 with the complementary
 highpass (A0(z^2) - z^-1 A1(z^2)) / 2. The fourth-band prototype is
@@ -321,10 +402,14 @@ Word widths
      - 21
      - 6
      - exact
-   * - look-ahead section sum
+   * - look-ahead feed-forward v[n]
      - 50
      - 34
      - exact
+   * - look-ahead V[n] and loop sum V[n] + P[n]
+     - 28
+     - 12
+     - six guard bits
    * - coefficient C
      - 15
      - 14
@@ -550,11 +635,23 @@ land on the same output frequency for every input tone: the image that taking
 the real part leaves in the bandpass (its stopband beyond 3/8) and the alias
 of the halfband. Their levels add. The design therefore weights the
 fourth-band stopband beyond 3/8 by three (about 9.5 dB), which costs it 0.2
-dB elsewhere. The halfband is quantized by trying every coefficient set within
-two LSB of the rounded one, and the fourth-band filter by single and paired
-LSB steps while its weighted attenuation improves. The generator also
-computes the alias attenuation of all nine chains from the quantized
-responses, with every input tone carried through both stages.
+dB elsewhere. The fourth-band filter is quantized by single and paired LSB
+steps while its weighted attenuation improves.
+
+The halfband coefficients are chosen together with their look-ahead
+constants. Among the sets within ten LSB of the double-precision design
+whose response, evaluated in double precision with the quantized
+coefficients, keeps 78 dB, the set is taken whose worst loop constant C^2
+has the fewest canonic signed digits, then the fewest digits over all six
+loops, then the highest attenuation. The generator screens the sets on a
+coarse stopband grid and raises the digit limit from one until a set keeps
+78 dB on the fine grid, which happens at nine. No set within reach keeps
+78 dB with eight digits in every loop. The generator then takes the fewest
+guard bits that meet the decay condition, and computes the alias
+attenuation of all nine chains from the quantized responses, with every
+input tone carried through both stages. The fourth-band transition and the
+halfband passband edge are unchanged by the new halfband, so the planner
+edges are too.
 
 .. list-table::
    :header-rows: 1
@@ -566,13 +663,15 @@ responses, with every input tone carried through both stages.
    * - fourth-band passband edges (d = 84/4096 = 0.0205)
      - 0.1455 and 0.3545
    * - halfband alias attenuation, double / quantized
-     - 78.67 / 78.35 dB
+     - 78.67 / 78.02 dB
    * - fourth-band alias attenuation, double / quantized
      - 78.25 / 76.93 dB
    * - fourth-band beyond 3/8, double / quantized
      - 87.86 / 86.46 dB
    * - chains, quantized (BP-LP and BP-HP worst)
-     - 75.59 dB
+     - 75.93 dB
+   * - look-ahead loop guard bits
+     - 6
    * - band coverage fp - 1/8 - d
      - 0.0808
 
@@ -608,22 +707,24 @@ there from its clock-by-clock equality with the serial section.
    * - formal-fe-unfold
      - the look-ahead section equals the serial form of the same quantized
        recursion, one sample per step, from any common state
-     - 8-bit words, a = 7/8
+     - 8-bit words, a = 7/8, one guard bit (both digits of C^2 below the
+       guard floored)
      - unbounded, 2-induction
    * - formal-fe-unfold-bmc
      - the same, from any common state
-     - 8-bit words, a = 7/8
+     - 8-bit words, a = 7/8, one guard bit
      - 24 clocks
    * - formal-fe-exact
      - with inputs scaled so that nothing rounds, the look-ahead section
        equals the original serial allpass y[n] = a x[n] + x[n-1] - a y[n-1]
-     - 20-bit words, a = 5/8, inputs 4-bit values times 2^12
+     - 20-bit words, a = 5/8, one guard bit, inputs 4-bit values times 2^12
      - 2 clocks (4 samples) from reset, bmc depth 7
    * - formal-fe-decay
      - from any state and with zero input, every register of the serial
        section is zero after 30 clocks and of the look-ahead section after
-       19 clocks
-     - 8-bit words, a = 7/8
+       20 clocks
+     - 8-bit words, a = 7/8, three guard bits (the fewest that meet the
+       decay condition for 7/8)
      - bmc depth 32
    * - formal-fe-decay-single
      - from any state and with zero input, every register of the
@@ -640,7 +741,7 @@ there from its clock-by-clock equality with the serial section.
 
 At full width the bounds follow from the magnitude of a. With 20-bit words
 the serial section with the largest coefficient (15809) is zero at most 360
-clocks after its input, and the look-ahead section (15181) after 100 clocks.
+clocks after its input, and the look-ahead section (15182) after 100 clocks.
 
 Tests
 ~~~~~
