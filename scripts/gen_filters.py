@@ -23,6 +23,10 @@ QUANT_MARGIN_DB = 0.5
 # the fourth-band stopband beyond 3/8 is weighted so that a stage-1 bandpass adds little to a stage-2
 # halfband alias, which lands on the same output frequency
 FAR_WEIGHT = 3.0
+# halfband sets searched for short look-ahead constants, in lsb of the double-precision design
+LOOP_RADIUS = 10
+LOOP_SCREEN_POINTS = 100
+LOOP_SCREEN_DB = 77.9
 BP_STEPS = (160, 130, 110, 100, 94, 90, 88)
 BP_STARTS = 4
 
@@ -168,22 +172,90 @@ def score(batch, grid, count):
     return 20 * np.log10(np.array(values))
 
 
-def quantize_halfband(coefs, grid):
-    # every set within two lsb of the rounded one
+def csd_count(value):
+    return len(csd(int(value)))
+
+
+def branch_responses(candidates, z):
+    """Allpass branch response of every combination of the candidate coefficients."""
+    combos = list(itertools.product(*candidates))
+    responses = np.ones((len(combos), len(z)), dtype=complex)
+    for k, combo in enumerate(combos):
+        for c in combo:
+            a = c / (1 << COEF_FRAC_W)
+            responses[k] *= (a + z) / (1 + a * z)
+    return combos, responses
+
+
+def quantize_halfband(coefs):
+    """Quantized halfband whose look-ahead constants C^2 have the fewest canonic signed digits.
+
+    Every set within LOOP_RADIUS lsb of the double-precision design whose squares have at most
+    `limit` digits is screened on a coarse stopband grid, `limit` rising until a set keeps the
+    double-precision target on the fine grid. The fewest digits in the worst loop win, then the
+    fewest in all loops, then the highest attenuation.
+    """
     scale = 1 << COEF_FRAC_W
-    base = np.round(coefs * scale).astype(int).ravel()
-    offsets = np.array(list(itertools.product(range(-2, 3), repeat=base.size)))
-    passband, stopband, _ = grid
-    best, chosen = -np.inf, base
-    for first in range(0, len(offsets), 3125):
-        batch = (base + offsets[first:first + 3125]).reshape(-1, 2, SECTIONS) / scale
-        values = []
-        for c in batch:
-            values.append(np.min(magnitude(c, passband)) / np.max(magnitude(c, stopband)))
-        k = int(np.argmax(values))
-        if values[k] > best:
-            best, chosen = values[k], base + offsets[first + k]
-    return chosen.reshape(2, SECTIONS)
+    target = coefs.ravel() * scale
+    fp = HB_PASS_EDGE / EDGE_UNIT
+    w = 2 * np.pi * np.linspace(0.5 - fp, 0.5, LOOP_SCREEN_POINTS)
+    z = np.exp(-2j * w)
+    passband, stopband, _ = hb_grid(20000)
+    screen = 2 * 10 ** (-LOOP_SCREEN_DB / 20)
+    for limit in range(1, 2 * COEF_FRAC_W):
+        candidates = [[c for c in range(int(np.floor(t)) - LOOP_RADIUS, int(np.ceil(t)) + LOOP_RADIUS + 1)
+                       if csd_count(c * c) <= limit] for t in target]
+        if not all(candidates):
+            continue
+        first, first_response = branch_responses(candidates[:SECTIONS], z)
+        second, second_response = branch_responses(candidates[SECTIONS:], z)
+        second_response *= np.exp(-1j * w)
+        found = []
+        for i, combo in enumerate(first):
+            peaks = np.max(np.abs(first_response[i] + second_response), axis=1)
+            for j in np.nonzero(peaks <= screen)[0]:
+                q = np.array(combo + second[j])
+                db = attenuation_db(q.reshape(2, SECTIONS) / scale, passband, stopband)
+                if db >= TARGET_DOUBLE_DB:
+                    squares = [csd_count(c * c) for c in q]
+                    found.append(((max(squares), sum(squares), -db), q))
+        if found:
+            return min(found, key=lambda item: item[0])[1].reshape(2, SECTIONS)
+    sys.exit("no quantized halfband keeps the double-precision target")
+
+
+def guard_bits(hb_q):
+    """Fewest loop guard bits for which every look-ahead loop provably decays to zero.
+
+    With y[n-2] = m lsb, the loop sum holds C^2 m / 2^(2 COEF_FRAC_W) exactly except for the
+    dropped terms, each floored by less than one guard lsb. Truncation toward zero then lowers
+    |m| while a^2 + dropped / 2^guard <= 1.
+    """
+    for guard in range(2 * COEF_FRAC_W + 1):
+        drop = 2 * COEF_FRAC_W - guard
+        ok = True
+        for c in hb_q.ravel():
+            square = int(c) * int(c)
+            dropped = sum(1 for _, position in csd(square) if position < drop)
+            if square * (1 << guard) + (dropped << (2 * COEF_FRAC_W)) > (1 << (2 * COEF_FRAC_W + guard)):
+                ok = False
+        if ok:
+            return guard
+    sys.exit("no guard width gives a decaying loop")
+
+
+def loop_decay_steps(c, guard, data_w=20):
+    """Loop steps after which y[n-2] is zero from any saturated start, by the bound above."""
+    square = c * c
+    drop = 2 * COEF_FRAC_W - guard
+    dropped = sum(1 for _, position in csd(square) if position < drop)
+    m, steps = 1 << (data_w - 1), 0
+    while m > 0:
+        # the loop sum is below C^2 m 2^guard / 2^28 + dropped guard lsb, strictly
+        bound = (square * m << guard) + (dropped << (2 * COEF_FRAC_W))
+        m = (bound - 1) >> (2 * COEF_FRAC_W + guard)
+        steps += 1
+    return steps
 
 
 def quantize_fourthband(coefs, grid):
@@ -311,12 +383,14 @@ def sv_array(name, q):
             + ",\n    ".join(rows) + "\n  };\n")
 
 
-def write_package(path, hb_q, bp_q, half_transition):
+def write_package(path, hb_q, bp_q, half_transition, guard):
     text = (
         "// generated by scripts/gen_filters.py, do not edit\n"
         "package iw_fe_coef_pkg;\n\n"
         f"  localparam int unsigned CoefFracW = {COEF_FRAC_W};\n"
         f"  localparam int unsigned Sections = {SECTIONS};\n\n"
+        f"  // fraction bits of a look-ahead loop sum below the section word\n"
+        f"  localparam int unsigned GuardW = {guard};\n\n"
         "  // allpass coefficients a x 2^CoefFracW, branch by branch, in cascade order\n"
         + sv_array("HbCoef", hb_q) + "\n"
         + sv_array("BpCoef", bp_q) + "\n"
@@ -345,7 +419,8 @@ def main():
     fp = HB_PASS_EDGE / EDGE_UNIT
 
     hb = design_halfband()
-    hb_q = quantize_halfband(hb, hb_grid(400))
+    hb_q = quantize_halfband(hb)
+    guard = guard_bits(hb_q)
     hb_db = attenuation_db(hb, *hb_grid(20000)[:2])
     hb_q_db = attenuation_db(hb_q / scale, *hb_grid(20000)[:2])
 
@@ -381,6 +456,15 @@ def main():
         value = chain_db((k1, k2), hb_q / scale, bp_q / scale, fp, d / EDGE_UNIT)
         chain_worst = min(chain_worst, value)
         print(f"MEASURED chain_alias_{NAMES[k1]}_{NAMES[k2]}_db {value:.2f}")
+    for k, row in enumerate(hb_q):
+        for i, value in enumerate(row):
+            c = int(value)
+            drop = 2 * COEF_FRAC_W - guard
+            dropped = sum(1 for _, position in csd(c * c) if position < drop)
+            print(f"MEASURED loop_b{k}_s{i} C {c} csd {csd_count(c)} C^2 csd {csd_count(c * c)} "
+                  f"(dropped below the guard {dropped}) 2^28-C^2 csd "
+                  f"{csd_count((1 << (2 * COEF_FRAC_W)) - c * c)} decay steps {loop_decay_steps(c, guard)}")
+    print(f"MEASURED loop_guard_bits {guard}")
     coverage = (HB_PASS_EDGE - EDGE_UNIT // 8 - d) / EDGE_UNIT
     print(f"MEASURED band_coverage_of_stage_rate {coverage:.4f} (target 0.1000, carrier band "
           f"{2 * HALF_BAND * 2:.4f} of the stage-2 rate)")
@@ -394,7 +478,7 @@ def main():
                           f"a^2 {value * value} ({csd_text(int(value * value), 2 * COEF_FRAC_W)})")
 
     if args.out:
-        write_package(args.out, hb_q, bp_q, d)
+        write_package(args.out, hb_q, bp_q, d, guard)
 
     ok = (min(hb_db, bp_near, bp_far) >= TARGET_DOUBLE_DB
           and min(hb_q_db, bp_near_q, bp_far_q, chain_worst) >= TARGET_QUANT_DB)

@@ -41,7 +41,8 @@ module tb_fe_sections;
   iw_fe_ap_lookahead #(
       .DataW    (DataW),
       .CoefFracW(CoefFracW),
-      .Coef     (LoopCoef)
+      .Coef     (LoopCoef),
+      .GuardW   (GuardW)
   ) u_loop (
       .clk_i (clk),
       .rst_ni(rst_n),
@@ -53,15 +54,48 @@ module tb_fe_sections;
     return SumW'(signed'(value));
   endfunction
 
+  // canonic signed-digit form, lowest position first
+  typedef int digits_t[64];
+
+  function automatic digits_t csd(longint unsigned value);
+    digits_t digits;
+    longint signed rest;
+    rest = longint'(value);
+    for (int position = 0; position < 64; position++) begin
+      digits[position] = 0;
+      if (rest % 2 != 0) begin
+        digits[position] = 2 - int'(rest % 4);
+        rest = rest - longint'(digits[position]);
+      end
+      rest = rest / 2;
+    end
+    return digits;
+  endfunction
+
+  localparam int unsigned DropW = ShiftW - GuardW;
+  localparam digits_t SquareDigits = csd(LoopCoef * LoopCoef);
+
+  function automatic sum_t floor_shift(sum_t value, int shift);
+    return shift >= 0 ? value <<< shift : value >>> (-shift);
+  endfunction
+
+  // v[n] rounded to the guard grid, plus the dropped-term product of y[n-2], truncated toward zero
   function automatic logic [DataW-1:0] step(logic [DataW-1:0] now, logic [DataW-1:0] last,
                                             logic [DataW-1:0] oldest, logic [DataW-1:0] older);
+    sum_t feed;
     sum_t sum;
     sum_t truncated;
-    sum = sum_t'(LoopCoef << CoefFracW) * ext(now) +
+    feed = sum_t'(LoopCoef << CoefFracW) * ext(now) +
         sum_t'((64'd1 << ShiftW) - LoopCoef * LoopCoef) * ext(last) -
-        sum_t'(LoopCoef << CoefFracW) * ext(oldest) + sum_t'(LoopCoef * LoopCoef) * ext(older);
-    truncated = sum >>> ShiftW;
-    if (sum < 0 && sum[ShiftW-1:0] != '0) truncated = truncated + SumW'(1);
+        sum_t'(LoopCoef << CoefFracW) * ext(oldest);
+    sum = (feed + (sum_t'(1) <<< (DropW - 1))) >>> DropW;
+    for (int position = 0; position < 64; position++) begin
+      if (SquareDigits[position] != 0) begin
+        sum = sum + floor_shift(sum_t'(SquareDigits[position]) * ext(older), position - DropW);
+      end
+    end
+    truncated = sum >>> GuardW;
+    if (sum < 0 && sum[GuardW-1:0] != '0) truncated = truncated + SumW'(1);
     if (truncated > sum_t'((1 << (DataW - 1)) - 1)) return DataW'((1 << (DataW - 1)) - 1);
     if (truncated < -sum_t'(1 << (DataW - 1))) return DataW'(1 << (DataW - 1));
     return truncated[DataW-1:0];
@@ -206,7 +240,8 @@ module tb_fe_sections;
   iw_fe_ap_lookahead #(
       .DataW    (WideW),
       .CoefFracW(CoefFracW),
-      .Coef     (LoopCoef)
+      .Coef     (LoopCoef),
+      .GuardW   (GuardW)
   ) u_exact (
       .clk_i (clk),
       .rst_ni(exact_rst_n),
@@ -289,7 +324,8 @@ module tb_fe_sections;
   iw_fe_ap_lookahead #(
       .DataW    (DataW),
       .CoefFracW(CoefFracW),
-      .Coef     (LoopCoef)
+      .Coef     (LoopCoef),
+      .GuardW   (GuardW)
   ) u_decay_loop (
       .clk_i (clk),
       .rst_ni(rst_n),
@@ -301,9 +337,9 @@ module tb_fe_sections;
   logic loop_state_zero;
 
   assign serial_state_zero = u_decay_serial.input_q == '0 && u_decay_serial.feed_q == '0
-                             && u_decay_serial.output_q == '0;
-  assign loop_state_zero = u_decay_loop.previous_q == '0 && u_decay_loop.now_q == '0
-                           && u_decay_loop.middle_q == '0 && u_decay_loop.feed_q == '0
+                             && u_decay_serial.base_q == '0 && u_decay_serial.carry_q == '0;
+  assign loop_state_zero = u_decay_loop.previous_q == '0 && u_decay_loop.difference_q == '0
+                           && u_decay_loop.last_q == '0 && u_decay_loop.feed_q == '0
                            && u_decay_loop.base_q == '0 && u_decay_loop.carry_q == '0
                            && u_decay_loop.output_q == '0;
 

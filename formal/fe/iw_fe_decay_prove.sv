@@ -2,9 +2,11 @@ module iw_fe_decay_prove #(
     parameter int unsigned DataW = 8,
     parameter int unsigned CoefFracW = 3,
     parameter longint unsigned Coef = 64'd7,
+    // the fewest guard bits with which this loop provably decays
+    parameter int unsigned GuardW = 3,
     // clocks of zero input after which every register is zero
     parameter int unsigned SerialBound = 30,
-    parameter int unsigned LookaheadBound = 19
+    parameter int unsigned LookaheadBound = 20
 ) (
     input logic clk_i
 );
@@ -33,7 +35,8 @@ module iw_fe_decay_prove #(
   iw_fe_ap_lookahead #(
       .DataW    (DataW),
       .CoefFracW(CoefFracW),
-      .Coef     (Coef)
+      .Coef     (Coef),
+      .GuardW   (GuardW)
   ) u_lookahead (
       .clk_i (clk_i),
       .rst_ni(rst_ni),

@@ -2,6 +2,7 @@ module iw_fe_exact_prove #(
     parameter int unsigned DataW = 20,
     parameter int unsigned CoefFracW = 3,
     parameter longint unsigned Coef = 64'd5,
+    parameter int unsigned GuardW = 1,
     // clocks from reset over which nothing rounds, two samples each
     parameter int unsigned Depth = 2,
     parameter int unsigned ValueW = 4
@@ -31,7 +32,8 @@ module iw_fe_exact_prove #(
   iw_fe_ap_lookahead #(
       .DataW    (DataW),
       .CoefFracW(CoefFracW),
-      .Coef     (Coef)
+      .Coef     (Coef),
+      .GuardW   (GuardW)
   ) u_dut (
       .clk_i (clk_i),
       .rst_ni(rst_ni),

@@ -16,8 +16,10 @@ module iw_fe_ap_serial #(
   localparam int unsigned SumW = DataW + CoefFracW + 2;
 
   logic signed [DataW-1:0] input_q;
-  logic signed [DataW-1:0] output_q;
-  logic signed [DataW-1:0] output_d;
+  logic signed [DataW-1:0] base_q;
+  logic signed [DataW-1:0] base_d;
+  logic                    carry_q;
+  logic                    carry_d;
   logic signed [ SumW-1:0] feed_d;
   logic signed [ SumW-1:0] feed_q;
   logic signed [ SumW-1:0] sum;
@@ -36,21 +38,22 @@ module iw_fe_ap_serial #(
   );
 
   // loop
+  // The output is held as base_q + carry_q and both parts are multiplied, so the increment of
+  // the truncation stays out of the loop.
   iw_fe_cmul #(
       .InW   (DataW),
       .OutW  (SumW),
       .Coef  (Coef),
       .Negate(1'b1)
   ) u_output_mul (
-      .data_i     (output_q),
-      .carry_i    (1'b0),
+      .data_i     (base_q),
+      .carry_i    (carry_q),
       .alternate_i(1'b0),
       .addend_i   (feed_q),
       .sum_o      (sum)
   );
 
-  logic signed [DataW-1:0] unused_base;
-  logic                    unused_carry;
+  logic signed [DataW-1:0] unused_data;
 
   iw_fe_quantize #(
       .SumW  (SumW),
@@ -58,32 +61,38 @@ module iw_fe_ap_serial #(
       .DataW (DataW)
   ) u_quantize (
       .sum_i  (sum),
-      .data_o (output_d),
-      .base_o (unused_base),
-      .carry_o(unused_carry)
+      .data_o (unused_data),
+      .base_o (base_d),
+      .carry_o(carry_d)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      input_q  <= '0;
-      feed_q   <= '0;
-      output_q <= '0;
+      input_q <= '0;
+      feed_q  <= '0;
+      base_q  <= '0;
+      carry_q <= '0;
     end else if (clear_i) begin
-      input_q  <= '0;
-      feed_q   <= '0;
-      output_q <= '0;
+      input_q <= '0;
+      feed_q  <= '0;
+      base_q  <= '0;
+      carry_q <= '0;
     end else if (enable_i) begin
-      input_q  <= data_i;
-      feed_q   <= feed_d;
-      output_q <= output_d;
+      input_q <= data_i;
+      feed_q  <= feed_d;
+      base_q  <= base_d;
+      carry_q <= carry_d;
     end
   end
 
-  assign data_o = output_q;
+  // the increment applies to a negative base only, so this never wraps
+  assign data_o = base_q + DataW'(carry_q);
 
   // zero state stays zero under zero input
   `IW_ASSERT(
       ZeroHolds,
-      (enable_i && !clear_i && data_i == '0 && input_q == '0 && feed_q == '0 && output_q == '0) |=> (output_q == '0))
+      (enable_i && !clear_i && data_i == '0 && input_q == '0 && feed_q == '0 && base_q == '0 && carry_q == '0) |=> (base_q == '0 && carry_q == '0))
+
+  `IW_ASSERT(CarryOnNegative, !carry_q || base_q[DataW-1])
 
 endmodule

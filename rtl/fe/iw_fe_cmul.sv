@@ -5,7 +5,9 @@ module iw_fe_cmul #(
     // second coefficient taken while alternate_i is set, zero for none
     parameter longint unsigned AltCoef = 64'd0,
     // subtract the product from the addend instead of adding it
-    parameter bit Negate = 1'b0
+    parameter bit Negate = 1'b0,
+    // constant added to the sum, only without AltCoef
+    parameter longint Offset = 0
 ) (
     input  logic signed [ InW-1:0] data_i,
     // adds one to data_i, only without AltCoef
@@ -48,6 +50,7 @@ module iw_fe_cmul #(
   localparam digits_t Digits = csd_digits(Coef);
   localparam digits_t AltDigits = csd_digits(AltCoef);
   localparam logic signed [OutW-1:0] CarryTerm = Negate ? -OutW'(Coef) : OutW'(Coef);
+  localparam logic signed [OutW-1:0] OffsetTerm = OutW'(Offset);
 
   logic signed [OutW-1:0] extended;
 
@@ -69,7 +72,7 @@ module iw_fe_cmul #(
           sum_o = sum_o - (extended <<< position);
         end
       end
-      sum_o = sum_o + (carry_i ? CarryTerm : '0) + addend_i;
+      sum_o = sum_o + (carry_i ? CarryTerm : '0) + addend_i + OffsetTerm;
     end
   end else begin : g_dual
     logic unused_carry;

@@ -4,9 +4,12 @@ package iw_fe_coef_pkg;
   localparam int unsigned CoefFracW = 14;
   localparam int unsigned Sections = 3;
 
+  // fraction bits of a look-ahead loop sum below the section word
+  localparam int unsigned GuardW = 6;
+
   // allpass coefficients a x 2^CoefFracW, branch by branch, in cascade order
   localparam logic [1:0][2:0][15:0] HbCoef = {
-    {16'd15181, 16'd10053, 16'd3634}, {16'd12773, 16'd6906, 16'd1018}
+    {16'd15179, 16'd10048, 16'd3639}, {16'd12768, 16'd6906, 16'd1021}
   };
 
   localparam logic [3:0][2:0][15:0] BpCoef = {

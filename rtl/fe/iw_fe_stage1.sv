@@ -74,7 +74,8 @@ module iw_fe_stage1
       iw_fe_ap_lookahead #(
           .DataW    (DataW),
           .CoefFracW(CoefFracW),
-          .Coef     (64'(HbCoef[branch][section]))
+          .Coef     (64'(HbCoef[branch][section])),
+          .GuardW   (GuardW)
       ) u_section (
           .clk_i (clk_i),
           .rst_ni(rst_ni),
