@@ -103,7 +103,9 @@ COEF_BITS = 14
 WORD_BITS = 20
 OUT_BITS = 16
 INPUT_SCALE = 64
-HALFBAND = [[1018, 6906, 12773], [3634, 10053, 15181]]
+HALFBAND = [[1021, 6906, 12768], [3639, 10048, 15179]]
+# guard bits of the look-ahead loop sum below the section word
+GUARD_BITS = 6
 FOURTHBAND = [[281, 4806, 11779], [859, 6522, 13545], [1792, 8388, 14845], [3225, 10110, 15809]]
 
 
@@ -129,15 +131,36 @@ def serial_section(samples, c):
     return out
 
 
+def floor_shift(p, s):
+    return p >> s if s > 0 else p << -s
+
+
+def csd_digits(value):
+    """Canonic signed digits of a positive integer as (digit, position), digit +1 or -1."""
+    digits = []
+    position = 0
+    while value:
+        if value & 1:
+            digit = 2 - (value & 3)
+            digits.append((digit, position))
+            value -= digit
+        value >>= 1
+        position += 1
+    return digits
+
+
 def lookahead_section(samples, c):
     c2 = c * c
     a = c << COEF_BITS
     b = (1 << (2 * COEF_BITS)) - c2
+    grid = 2 * COEF_BITS - GUARD_BITS
+    digits = csd_digits(c2)
     out = []
     x1 = x2 = y1 = y2 = 0
     for x in samples:
-        v = a * x + b * x1 - a * x2
-        y = sat(trunc(v + c2 * y2, 2 * COEF_BITS), WORD_BITS)
+        v = rnd(a * x + b * x1 - a * x2, grid)
+        p = sum(floor_shift(d * y2 << e, grid) for d, e in digits)
+        y = sat(trunc(v + p, GUARD_BITS), WORD_BITS)
         out.append(y)
         x1, x2 = x, x1
         y1, y2 = y, y1
