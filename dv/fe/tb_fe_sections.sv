@@ -341,6 +341,7 @@ module tb_fe_sections;
   assign loop_state_zero = u_decay_loop.previous_q == '0 && u_decay_loop.difference_q == '0
                            && u_decay_loop.last_q == '0 && u_decay_loop.feed_q == '0
                            && u_decay_loop.base_q == '0 && u_decay_loop.carry_q == '0
+                           && u_decay_loop.fix_q == '0
                            && u_decay_loop.output_q == '0;
 
   SerialDecays :

@@ -141,6 +141,25 @@ module iw_fe_unfold_prove #(
     return u_dut.base_q[phase] + DataW'(u_dut.carry_q[phase]);
   endfunction
 
+  // correction bits that belong to a base and an increment
+  function automatic logic [DropW-1:0] fix_value(int phase);
+    logic [DropW-1:0] fix;
+    logic [DataW-1:0] mask;
+    fix = '0;
+    for (int position = 0; position < DropW; position++) begin
+      mask = '0;
+      for (int bit_index = 0; bit_index < DataW; bit_index++) begin
+        mask[bit_index] = bit_index < DropW - position;
+      end
+      if (Digits[position] > 0) begin
+        fix[position] = u_dut.carry_q[phase] && (u_dut.base_q[phase] & mask) == mask;
+      end else if (Digits[position] < 0) begin
+        fix[position] = u_dut.carry_q[phase] || (u_dut.base_q[phase] & mask) != '0;
+      end
+    end
+    return fix;
+  endfunction
+
   // any common starting state
   always_comb begin
     if (first_q) begin
@@ -155,6 +174,8 @@ module iw_fe_unfold_prove #(
       assume (loop_value(1) == output_q[1]);
       assume (!u_dut.carry_q[0] || u_dut.base_q[0][DataW-1]);
       assume (!u_dut.carry_q[1] || u_dut.base_q[1][DataW-1]);
+      assume (u_dut.fix_q[0] == fix_value(0));
+      assume (u_dut.fix_q[1] == fix_value(1));
       assume (u_dut.output_q == output_late_q);
     end
   end
@@ -165,6 +186,8 @@ module iw_fe_unfold_prove #(
     assert (loop_value(1) == output_q[1]);
     assert (!u_dut.carry_q[0] || u_dut.base_q[0][DataW-1]);
     assert (!u_dut.carry_q[1] || u_dut.base_q[1][DataW-1]);
+    assert (u_dut.fix_q[0] == fix_value(0));
+    assert (u_dut.fix_q[1] == fix_value(1));
     assert (u_dut.previous_q == pending_q);
     assert (u_dut.difference_q[0] == difference(pending_q[0], history_q[0]));
     assert (u_dut.difference_q[1] == difference(pending_q[1], history_q[1]));

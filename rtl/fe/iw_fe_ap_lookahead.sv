@@ -36,6 +36,8 @@ module iw_fe_ap_lookahead #(
   logic        [1:0][      DataW-1:0]            base_d;
   logic        [1:0]                             carry_q;
   logic        [1:0]                             carry_d;
+  logic        [1:0][      DropW-1:0]            fix_q;
+  logic        [1:0][      DropW-1:0]            fix_d;
   logic        [1:0][      DataW-1:0]            output_q;
   logic        [1:0][      DataW-1:0]            output_d;
 
@@ -89,16 +91,20 @@ module iw_fe_ap_lookahead #(
     // loop over two samples
     // The loop holds y[n-2] as base_q + carry_q and multiplies both parts, so the increment of
     // the truncation stays out of the loop. It is added on the way to the output register.
+    // fix_q holds the correction bits of the floored terms, which depend on base_q and carry_q.
     iw_fe_guard_mul #(
-        .DataW(DataW),
-        .OutW (LoopW),
-        .Coef (CoefSquare),
-        .DropW(DropW)
+        .DataW (DataW),
+        .OutW  (LoopW),
+        .Coef  (CoefSquare),
+        .DropW (DropW),
+        .GuardW(GuardW)
     ) u_loop_mul (
         .base_i  (base_q[phase]),
         .carry_i (carry_q[phase]),
+        .fix_i   (fix_q[phase]),
         .addend_i(feed_q[phase]),
-        .sum_o   (sum)
+        .sum_o   (sum),
+        .fix_o   (fix_d[phase])
     );
 
     iw_fe_quantize #(
@@ -123,6 +129,7 @@ module iw_fe_ap_lookahead #(
       feed_q       <= '0;
       base_q       <= '0;
       carry_q      <= '0;
+      fix_q        <= '0;
       output_q     <= '0;
     end else begin
       previous_q   <= data_i;
@@ -131,6 +138,7 @@ module iw_fe_ap_lookahead #(
       feed_q       <= feed_d;
       base_q       <= base_d;
       carry_q      <= carry_d;
+      fix_q        <= fix_d;
       output_q     <= output_d;
     end
   end
@@ -139,7 +147,7 @@ module iw_fe_ap_lookahead #(
 
   `IW_ASSERT(
       ZeroHolds,
-      (data_i == '0 && previous_q == '0 && difference_q == '0 && last_q == '0 && feed_q == '0 && base_q == '0 && carry_q == '0) |=> (base_q == '0 && carry_q == '0))
+      (data_i == '0 && previous_q == '0 && difference_q == '0 && last_q == '0 && feed_q == '0 && base_q == '0 && carry_q == '0 && fix_q == '0) |=> (base_q == '0 && carry_q == '0 && fix_q == '0))
 
   // the increment applies to a negative base only, so base_q + carry_q never wraps
   for (genvar phase = 0; phase < 2; phase++) begin : g_carry_check
