@@ -136,8 +136,10 @@ truncation may add is not computed inside the loop. A floored term of b + c
 is taken from b and corrected by one bit: floor((b + c) / 2^r) is
 floor(b / 2^r) plus one when c is set and the low r bits of b are all ones,
 and floor(-(b + c) / 2^r) is the bitwise complement of floor(b / 2^r) plus
-one when c is clear and the low r bits of b are zero. An output register
-takes b + c one clock later.
+one when c is clear and the low r bits of b are zero. These correction bits
+are formed from the quotient at the end of the previous step, beside the
+saturation, and are held with b and c, so the loop starts with the tree. An
+output register takes b + c one clock later.
 
 Each floored term is low by less than one guard LSB, so with k floored
 digits and zero input P[n] lies within k guard LSB below a^2 y[n-2] 2^G,
@@ -758,11 +760,11 @@ rules above and the bit-exact transaction model (dv/model/iwmodel/fe.py).
    * - test-fe-alias
      - swept-tone alias attenuation of every stage choice, stage 1 at its
        own output and stage 2 behind a stage-1 halfband, target 74 dB
-     - stage 1 LP 77.73, BP 76.77, HP 77.45 dB; stage 2 LP 77.54,
-       BP 76.77, HP 77.50 dB; pass
+     - stage 1 LP 77.35, BP 76.77, HP 77.45 dB; stage 2 LP 77.01,
+       BP 76.77, HP 77.38 dB; pass
    * - test-fe-alias-chain
      - the same through the whole chain of eight plans, target 74 dB
-     - BP-LP 75.67 dB, the other seven 76.77 to 78.03 dB; pass
+     - BP-LP 76.11 dB, the other seven 76.77 to 77.60 dB; pass
    * - test-fe-planner
      - 430 restarts: every threshold and one word either side at both
        stages, the residual limits of every stage-2 filter, the
@@ -774,7 +776,7 @@ rules above and the bit-exact transaction model (dv/model/iwmodel/fe.py).
      - noiseless EVM of a QPSK carrier at -20 dBFS through the bit-exact
        front-end and DDC model at both ends of every plan run (and the
        plan of the word just outside), target -38 dB
-     - 18 accepted centers, worst -64.05 dB; pass
+     - 18 accepted centers, worst -64.06 dB; pass
    * - fe-sweep
      - the same with a 1 MHz grid inside every run, outside CI
      - 133 accepted centers of 149, worst -63.93 dB; pass
@@ -786,4 +788,5 @@ rules above and the bit-exact transaction model (dv/model/iwmodel/fe.py).
    * - test-fe-sections
      - the section properties as concurrent SVA at full width, with the
        single-multiplier section against the serial section in both modes
-     - pass
+     - 4,030 exact trials, decay within 265 clocks (serial, bound 360)
+       and 81 clocks (look-ahead, bound 100); pass

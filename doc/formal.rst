@@ -320,17 +320,18 @@ Look-ahead allpass
    * - formal-fe-unfold
      - the unfolded look-ahead section (iw_fe_ap_lookahead) equals the serial
        form of the same quantized recursion from any common state
-     - 8 bits, a = 7/8, smtbmc yices, unbounded by 2-induction
+     - 8 bits, a = 7/8, one loop guard bit, smtbmc yices, unbounded by
+       2-induction
    * - formal-fe-exact
      - with widths that do not round, the look-ahead section equals the
        original serial allpass y[n] = a x[n] + x[n-1] - a y[n-1]
-     - 20 bits, a = 5/8, inputs scaled by 2^12, smtbmc bitwuzla, bmc 7 (two
-       clocks, four samples, from reset)
+     - 20 bits, a = 5/8, one loop guard bit, inputs scaled by 2^12, smtbmc
+       bitwuzla, bmc 7 (two clocks, four samples, from reset)
    * - formal-fe-decay
      - from any state, with zero input the output of the serial section
        (iw_fe_ap_serial) is zero from clock 30 on and that of the look-ahead
-       section from clock 19 on
-     - 8 bits, a = 7/8, smtbmc bitwuzla, bmc 32
+       section from clock 20 on
+     - 8 bits, a = 7/8, three loop guard bits, smtbmc bitwuzla, bmc 32
    * - formal-fe-decay-single
      - from any state, with zero input every register of the stage-2
        single-multiplier section is zero after 32 clocks as a halfband
@@ -343,20 +344,31 @@ Look-ahead allpass
      - 8 bits, bmc 9 from reset (bounded, deeper runs did not finish in ten
        minutes)
 
-formal-fe-unfold reads previous_q, now_q, middle_q, feed_q, base_q, carry_q
-and output_q of the look-ahead section by name, because the common starting
-state is stated on them. It also proves that carry_q is set only with a
-negative base_q. Its serial form writes the feed-forward term v[n] with the
-difference x[n] - x[n-2], as the section does, which gives the same integer
-as the three products given under Allpass sections in the front end chapter.
-With the three products the solver had not finished after five minutes.
+formal-fe-unfold reads previous_q, difference_q, last_q, feed_q, base_q,
+carry_q, fix_q and output_q of the look-ahead section by name, because the
+common starting state is stated on them. It also proves that carry_q is set
+only with a negative base_q and that fix_q holds the correction bits that
+belong to base_q and carry_q. Its serial form writes the feed-forward term v[n]
+with the difference x[n] - x[n-2], as the section does, which gives the same
+integer as the three products given under Allpass sections in the front end
+chapter. With the three products the solver had not finished after five
+minutes. The serial form floors each digit of C^2 y[n-2] on its own, as the
+front end chapter states, while the section takes a floored digit from the
+base and adds a correction bit, so the proof checks that identity too. With
+one guard bit both digits of C^2 = 49 below the guard grid are floored, one
+of each sign. The decay proof needs three guard bits, the fewest that meet
+the decay condition for a = 7/8, because with fewer the floored digit could
+hold a loop at -1 (with two guard bits, y = -1 gives P = -4 guard LSB and
+stays at -1).
 test-fe-sections checks the section against the three-product form at full
 width.
 formal-fe-exact is bounded because the original recursion grows its word
 length by the coefficient's fraction bits every sample, so it stays exact
 for a few samples only. formal-fe-decay observes the outputs only. Once the
 zero input has passed the pipeline of a section, a zero output leaves all of
-its registers zero, so the output bound is also the bound for the state. The
+its registers zero, so the output bound is also the bound for the state.
+The state it starts from may also hold correction bits that do not belong to
+the base, which a reset never leaves, so the bound covers that case too. The
 bmc task of fe_unfold.sby (formal-fe-unfold-bmc, 24 clocks) runs on its own,
 because the unbounded formal-fe-unfold covers it.
 
@@ -562,6 +574,10 @@ had a fraction of a core and the wall times below are pessimistic. After the
 frequency interpolation moved into iw_chest_fir, the two engine jobs left
 the list, and the remaining 36 passed in 243 s on a clean clone. The processor time is that of the
 job's tools, which is close to the wall time of the job on an idle core.
+After the look-ahead loops took guard bits, the five front-end jobs were run
+again on their own (``make formal-fe-unfold`` and the others), at a load
+average of about 30, and their rows give those runs. ``make formal`` as a
+whole was not run again.
 
 .. list-table::
    :header-rows: 1
@@ -613,24 +629,24 @@ job's tools, which is close to the wall time of the job on an idle core.
      - 5
    * - formal-fe-unfold
      - pass (induction)
-     - 22
-     - 13
+     - 57
+     - 34
    * - formal-fe-exact
      - pass
-     - 23
-     - 13
+     - 48
+     - 14
    * - formal-fe-decay
      - pass
-     - 9
+     - 18
      - 5
    * - formal-fe-decay-single
      - pass
-     - 6
+     - 10
      - 3
    * - formal-fe-single
      - pass
-     - 14
-     - 9
+     - 73
+     - 26
    * - formal-csr-carrier
      - pass (induction)
      - 3
@@ -656,7 +672,7 @@ job's tools, which is close to the wall time of the job on an idle core.
      - 76
      - 45
 
-The processor times add up to about 1,790 s, and the longest job took 125 s of
+The processor times add up to about 1,820 s, and the longest job took 125 s of
 processor time. On eight idle cores ``make formal`` therefore takes about four
 minutes. An earlier run with limits of 300 s and 420 s stopped the four
 halfband jobs at step 82 to 87 of 96 under a load average of 50 to 64, which

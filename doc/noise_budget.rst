@@ -59,14 +59,14 @@ prints both.
      - meets
    * - front end, stage 1
      - 20-bit words with 6 fraction bits, truncating allpass recursions,
-       153.6 Msps
-     - -67.1 dB
+       six guard bits in the look-ahead loops, 153.6 Msps
+     - -67.3 dB
      - -55 dB
      - meets
    * - front end, stage 2
      - 20-bit words in the sections, 16-bit output at 8 x the ADC scale,
        76.8 Msps
-     - -63.1 dB
+     - -62.9 dB
      - -55 dB
      - meets
    * - fine NCO and mixer
@@ -111,12 +111,28 @@ prints both.
      - meets
    * - implementation total
      -
-     - -47.5 dB
+     - -47.4 dB
      - -42 dB
      - meets
 
 At -20 dBFS per carrier the implementation total is -53.1 dB. The ADC and
 the derotator are the largest items at the low end of the level range.
+
+Look-ahead guard bits
+---------------------
+
+The look-ahead loops of stage 1 keep G guard bits below the section word
+(front end chapter, Allpass sections). The rounding of V[n] and the k floored
+digits of the loop product enter the loop at the same point as the
+truncation that ends it, each with a step of 2^(-G) section LSB against one
+LSB for that truncation. Their noise is therefore at most a fraction
+(k + 1) 2^(-2G) of the loop's own rounding noise, and it raises the stage-1
+share by at most 10 log10(1 + (k + 1) 2^(-2G)) dB. With k = 6 this is
+4.4 dB for G = 1, which still leaves the share more than 7 dB inside its
+allocation, and 0.007 dB for G = 6. The budget alone would therefore allow a
+single guard bit. The decay condition, which keeps the loops free of limit
+cycles, needs six, so six are kept. With them the stage-1 share is -67.3 dB
+(``make test-noise-budget``).
 
 Limits of the budget
 --------------------
