@@ -389,7 +389,7 @@ def write_package(path, hb_q, bp_q, half_transition, guard):
         "package iw_fe_coef_pkg;\n\n"
         f"  localparam int unsigned CoefFracW = {COEF_FRAC_W};\n"
         f"  localparam int unsigned Sections = {SECTIONS};\n\n"
-        f"  // fraction bits of a look-ahead loop sum below the section word\n"
+        "  // fraction bits of a look-ahead loop sum below the section word\n"
         f"  localparam int unsigned GuardW = {guard};\n\n"
         "  // allpass coefficients a x 2^CoefFracW, branch by branch, in cascade order\n"
         + sv_array("HbCoef", hb_q) + "\n"
