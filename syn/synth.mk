@@ -193,5 +193,12 @@ synth-unit-netlist: flow-home
 	@python3 $(IW_ROOT)/syn/units.py usage $(SYN_UNIT_DIR)/yosys.time "synth-$(SYN_NAME) synthesis"
 
 synth-unit: synth-unit-netlist
+	@$(MAKE) --no-print-directory synth-unit-timing
+
+# the memory check and timing of make synth-unit again, on the netlist that it left
+.PHONY: synth-unit-timing
+synth-unit-timing: flow-home
+	@test -f $(SYN_UNIT_DIR)/inputs.sha256 || \
+	  (echo "RESULT synth-$(SYN_NAME) FAIL no finished netlist in $(SYN_UNIT_DIR)"; exit 1)
 	@python3 $(IW_ROOT)/syn/ram_check.py --unit $(SYN_UNIT) $(SYN_UNIT_DIR)/orfs/results/ihp-sg13g2/$(SYN_TOP)/$(SYN_NAME)/mem.json
 	@$(call iw_timing,$(SYN_UNIT_ORFS),synth,$(SYN_BUILD)/unit_$(SYN_NAME)_report.txt,$(SYN_BUILD)/unit_$(SYN_NAME)_timing.log,synth-$(SYN_NAME))
