@@ -31,11 +31,12 @@ module iw_gate_fft_func_tb;
       .drop_data_o(drop_data)
   );
 
-  // the event lines of the iw_fft unit test, one per port change, sorted by clock
+  // The event lines of the iw_fft unit test, one per port change, sorted by clock. The operation is
+  // read as a character code, because Icarus does not take a string in a case statement.
   initial begin
     string stim_path;
     string trace_path;
-    string op;
+    logic [7:0] op;
     int stim;
     int trace;
     int code;
@@ -71,13 +72,13 @@ module iw_gate_fft_func_tb;
 
     done  = 1'b0;
     clock = 0;
-    code  = $fscanf(stim, "%s %d", op, at);
+    code  = $fscanf(stim, " %c %d", op, at);
     while (!done) begin
       sym.valid = 1'b0;
       restart   = '0;
       while (code == 2 && at == clock) begin
         case (op)
-          "I": begin
+          8'h49: begin
             code = $fscanf(
                 stim,
                 "%d %d %d %d %d %d %d %d %d %d",
@@ -109,7 +110,7 @@ module iw_gate_fft_func_tb;
             sym.data.re = SampleW'(re_value);
             sym.data.im = SampleW'(im_value);
           end
-          "R": begin
+          8'h52: begin
             code = $fscanf(stim, "%d %d", carrier, new_epoch);
             if (code != 2) begin
               $display("RESULT tb FAIL unparsed restart line at clock %0d", clock);
@@ -118,7 +119,7 @@ module iw_gate_fft_func_tb;
             restart[carrier] = 1'b1;
             epoch[carrier]   = epoch_t'(new_epoch);
           end
-          "S": begin
+          8'h53: begin
             code = $fscanf(stim, "%d %d", carrier, shift_value);
             if (code != 2) begin
               $display("RESULT tb FAIL unparsed shift line at clock %0d", clock);
@@ -126,13 +127,13 @@ module iw_gate_fft_func_tb;
             end
             bin_shift[carrier] = bin_shift_t'(shift_value);
           end
-          "E": done = 1'b1;
+          8'h45: done = 1'b1;
           default: begin
-            $display("RESULT tb FAIL unparsed stimulus line %s", op);
+            $display("RESULT tb FAIL unparsed stimulus line %c", op);
             $fatal(1);
           end
         endcase
-        code = $fscanf(stim, "%s %d", op, at);
+        code = $fscanf(stim, " %c %d", op, at);
       end
       if (!done && (code != 2 || at < clock)) begin
         $display("RESULT tb FAIL stimulus out of order or unreadable at clock %0d", clock);
