@@ -19,8 +19,9 @@ import fft_case  # noqa: E402
 
 NUM_ACTIVE = 768
 DC_INDEX = 384
-# tag_t from the top: carrier, epoch, kind, frame, data_index, win_offset, bin_shift, first, last
-TAG_BITS = 2 + 4 + 2 + 8 + 8 + 16 + 5 + 1 + 1
+# bin_t from the top: valid, then the tag (carrier, epoch, kind, frame, data_index, win_offset,
+# bin_shift, first, last), v and the bin
+BIN_BITS = 1 + (2 + 4 + 2 + 8 + 8 + 16 + 5 + 1 + 1) + 11 + 32
 CONTINUAL = [9, 81, 129, 177, 228, 276, 324, 363, 405, 444, 492, 540, 591, 639, 687, 759]
 
 
@@ -101,8 +102,8 @@ UNITS = {
     # transfers that make a run (two whole symbols)
     "eq": (["clock", "tready", "tvalid", "tdata", "tuser", "tlast", "admit", "drop", "delivered"],
            ["tvalid", "tready", "admit", "drop", "delivered"], ["tdata", "tuser", "tlast"], 2 * NUM_ACTIVE),
-    "fft": (["clock", "valid", "tag", "v", "data", "drop", "drop_data"],
-            ["valid", "drop", "drop_data"], ["tag", "v", "data"], 2 * fft_case.BINS),
+    "fft": (["clock", "valid", "bin", "drop", "drop_data"],
+            ["valid", "drop", "drop_data"], ["bin"], 2 * fft_case.BINS),
 }
 
 
@@ -154,7 +155,7 @@ def compare(unit, rtl_path, gate_path):
             checked += payload
             valid_clocks += 1
             if unit == "fft":
-                carriers.add(int(expected["tag"], 16) >> (TAG_BITS - 2))
+                carriers.add((int(expected["bin"], 16) >> (BIN_BITS - 3)) & 3)
             elif expected["tready"] == "1":
                 transfers += 1
                 user = int(expected["tuser"], 16)

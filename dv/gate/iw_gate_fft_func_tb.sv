@@ -141,8 +141,9 @@ module iw_gate_fft_func_tb;
       end
 
       #5;
-      $fdisplay(trace, "%0d %b %h %h %h %b %b", clock, bin_out.valid, bin_out.tag, bin_out.v,
-                bin_out.data, drop, drop_data);
+      // bin_o is written whole, because Verilator 5.052 wrote the signed field v with the bit
+      // above it (tag.last) when the field was written alone
+      $fdisplay(trace, "%0d %b %h %b %b", clock, bin_out.valid, bin_out, drop, drop_data);
       clock++;
       @(negedge clk);
     end
