@@ -114,13 +114,23 @@ Features not yet built or not yet run
      - ``make gate-top-one-carrier`` exists but has not run. Measured on
        iw_eq and scaled to the full design, the Verilator build needs about
        36 GB and 12 hours and the Icarus run about 46 hours, beyond the
-       build machine. The reset check from unknown state passes on the
-       iw_csr, iw_eq and iw_fe netlists (``make gate-x-csr``,
-       ``make gate-x-eq``, ``make gate-x-fe``). ``make gate-x-top`` has not
-       run, because the full netlist of ``make synth`` did not exist in
-       time; it is estimated at 7.3 to 8.9 GB and 6 minutes. The tags on
-       tuser are checked only while tvalid is high, and no transfer happens
-       in the check, so they are not checked in practice.
+       build machine. ``make gate-x-top`` has not run, because the full
+       netlist of ``make synth`` did not exist in time; it is estimated at
+       7.3 to 8.9 GB and 6 minutes. The tags on tuser are checked there
+       only while tvalid is high, and no transfer happens in the check, so
+       at the top they are not checked in practice.
+   * - Gate-level checks of the unit netlists
+     - On this landing's netlists of iw_eq and iw_fft, the reset check from
+       unknown state (``make gate-x-eq``, ``make gate-x-fft``) and a short
+       case compared with the RTL clock by clock (``make gate-eq``,
+       ``make gate-fft``) pass, the latter with the tags on tuser compared
+       on 3,072 transfers. ``make gate-x-fe``, ``make gate-x-ddc``,
+       ``make gate-x-sync``, ``make gate-x-chest`` and ``make gate-x-csr``
+       have not run on this landing, because no netlist of its RTL existed
+       on the build machine. iw_csr, iw_eq and iw_fe passed the reset check
+       on netlists of an earlier landing. Only iw_eq and iw_fft are compared
+       with the RTL at gate level, each on one short case, and never under
+       a restart in mid-symbol or an overflow of the output buffer.
    * - Reduced isolation proofs
      - The whole iw_ddc (BMC 40) and iw_chest_meas (BMC 24) are proved at
        reduced size and to a bound only (``make formal``). The measurement
