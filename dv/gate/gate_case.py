@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Short cases for the gate-level runs of iw_eq and iw_fft, and the trace comparison.
-
-The same stimulus drives the RTL (Verilator) and the netlist (Icarus). Each run writes one line
-per clock, and the netlist's line must equal the RTL's: the valid and control outputs in every
-clock, the payload in every clock where the RTL's valid is high. An unknown bit of the netlist in
-a compared field is a mismatch.
-"""
+"""Short gate-level cases of iw_eq and iw_fft, and the comparison of netlist and RTL traces."""
 import argparse
 import os
 import sys
