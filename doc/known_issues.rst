@@ -124,13 +124,13 @@ Features not yet built or not yet run
        unknown state (``make gate-x-eq``, ``make gate-x-fft``) and a short
        case compared with the RTL clock by clock (``make gate-eq``,
        ``make gate-fft``) pass, the latter with the tags on tuser compared
-       on 3,072 transfers. ``make gate-x-fe``, ``make gate-x-ddc``,
+       on 3,840 transfers. ``make gate-x-fe``, ``make gate-x-ddc``,
        ``make gate-x-sync``, ``make gate-x-chest`` and ``make gate-x-csr``
        have not run on this landing, because no netlist of its RTL existed
        on the build machine. iw_csr, iw_eq and iw_fe passed the reset check
        on netlists of an earlier landing. Only iw_eq and iw_fft are compared
-       with the RTL at gate level, each on one short case, and never under
-       a restart in mid-symbol or an overflow of the output buffer.
+       with the RTL at gate level, each on one short case, and neither case
+       has a restart while a symbol is in flight.
    * - Reduced isolation proofs
      - The whole iw_ddc (BMC 40) and iw_chest_meas (BMC 24) are proved at
        reduced size and to a bound only (``make formal``). The measurement

@@ -40,7 +40,8 @@ def eq_lines(rng):
     clock(idle, gap=1 << 2)
 
     # carrier 3's job carries a stale epoch and is not admitted
-    jobs = [(0, 0, 0, 0, 0), (2, 0, 7, 5, 10), (3, 0, 1, 2, 0), (1, 0, 255, 251, 0), (0, 0, 0, 1, 0)]
+    jobs = [(0, 0, 0, 0, 0), (2, 0, 7, 5, 10), (3, 0, 1, 2, 0), (1, 0, 255, 251, 0), (0, 0, 0, 1, 0),
+            (1, 0, 255, 252, 0), (1, 0, 0, 0, 0)]
     for carrier, epoch, frame, data_index, gappy in jobs:
         for n in range(NUM_ACTIVE):
             while gappy and rng.integers(0, 100) < gappy:
@@ -63,6 +64,7 @@ def eq_lines(rng):
     # ready at 80 percent, with one stall of 256 clocks and a long ready run to drain
     ready = (rng.integers(0, 100, len(clocks)) < 80).astype(int)
     ready[1200:1456] = 0
+    ready[2000:3600] = 0
     ready[-1800:] = 1
     lines = []
     for (re, gap), rdy in zip(clocks, ready):
