@@ -126,8 +126,8 @@ Features not yet built or not yet run
        ``make gate-fft``) pass, the latter with the tags on tuser compared
        on 3,840 transfers. ``make gate-x-fe``, ``make gate-x-ddc``,
        ``make gate-x-sync``, ``make gate-x-chest`` and ``make gate-x-csr``
-       have not run on this landing, because no netlist of its RTL existed
-       on the build machine. iw_csr, iw_eq and iw_fe passed the reset check
+       have not run on this landing, because no finished synthesis of its
+       RTL existed for those units on the build machine. iw_csr, iw_eq and iw_fe passed the reset check
        on netlists of an earlier landing. Only iw_eq and iw_fft are compared
        with the RTL at gate level, each on one short case, and neither case
        has a restart while a symbol is in flight.
