@@ -136,7 +136,7 @@ module iw_sync_corr_miter
       s6_same_p, (u_a.s6_q.carrier == u_b.s6_q.carrier) && same_tail(
       u_a.s6_q.carrier != VictimCarrier, u_a.s6_q == u_b.s6_q) && same_tail(
       (u_a.s6_q.carrier != VictimCarrier) && u_a.s6_q.valid,
-      (u_a.s6_dp_re_q == u_b.s6_dp_re_q) && (u_a.s6_dp_im_q == u_b.s6_dp_im_q) && (u_a.s6_de_q == u_b.s6_de_q)
+      (u_a.s6_dp_re_q == u_b.s6_dp_re_q) && (u_a.s6_dp_im_q == u_b.s6_dp_im_q) && (u_a.s6_de_q == u_b.s6_de_q) && (u_a.s6_sum_re_q == u_b.s6_sum_re_q) && (u_a.s6_sum_im_q == u_b.s6_sum_im_q) && (u_a.s6_energy_q == u_b.s6_energy_q)
       ))
   `IW_PROVE(
       s7_same_p, (u_a.s7_q.carrier == u_b.s7_q.carrier) && same_tail(

@@ -229,15 +229,30 @@ module iw_sync_corr
   // running sums, one adder set shared by the carriers in turn
   logic signed [CorrW-1:0] sum_re_q[NumCarriers], sum_im_q[NumCarriers];
   logic [EnergyW-1:0] energy_q[NumCarriers], energy_new_q[NumCarriers];
+  logic signed [CorrW-1:0] s6_sum_re_q, s6_sum_im_q;
+  logic [EnergyW-1:0] s6_energy_q, s6_energy_new_q;
   logic signed [CorrW-1:0] sum_re_next, sum_im_next;
   logic [EnergyW-1:0] energy_next, energy_new_next;
+  logic s5_cleared;
   logic s6_live;
 
+  // The sums of the next sample's carrier are read a stage early, so the carrier select stays out
+  // of the add. The sample in s6 cannot write that carrier, because samples of one carrier are at
+  // least four clocks apart, and a clear in the read clock is taken as zero.
+  assign s5_cleared = restart_q[s5_q.carrier];
+
+  always_ff @(posedge clk_i) begin
+    s6_sum_re_q     <= s5_cleared ? '0 : sum_re_q[s5_q.carrier];
+    s6_sum_im_q     <= s5_cleared ? '0 : sum_im_q[s5_q.carrier];
+    s6_energy_q     <= s5_cleared ? '0 : energy_q[s5_q.carrier];
+    s6_energy_new_q <= s5_cleared ? '0 : energy_new_q[s5_q.carrier];
+  end
+
   always_comb begin
-    sum_re_next = sum_re_q[s6_q.carrier] + CorrW'(s6_dp_re_q);
-    sum_im_next = sum_im_q[s6_q.carrier] + CorrW'(s6_dp_im_q);
-    energy_next = energy_q[s6_q.carrier] + EnergyW'(s6_de_q);
-    energy_new_next = energy_new_q[s6_q.carrier] + EnergyW'(s6_de_new_q);
+    sum_re_next = s6_sum_re_q + CorrW'(s6_dp_re_q);
+    sum_im_next = s6_sum_im_q + CorrW'(s6_dp_im_q);
+    energy_next = s6_energy_q + EnergyW'(s6_de_q);
+    energy_new_next = s6_energy_new_q + EnergyW'(s6_de_new_q);
   end
 
   assign s6_live = s6_q.valid && (s6_q.epoch == epoch_i[s6_q.carrier]) && !restart_q[s6_q.carrier];
@@ -536,6 +551,17 @@ module iw_sync_corr
     end
   end
 
+  // samples of one carrier are at least four clocks apart, which the early read of the sums needs
+  logic same_in_s1, same_in_s2, same_in_s3;
+
+  assign same_in_s1 = s1_q.valid && (s1_q.carrier == sample_i.carrier);
+  assign same_in_s2 = s2_q.valid && (s2_q.carrier == sample_i.carrier);
+  assign same_in_s3 = s3_q.valid && (s3_q.carrier == sample_i.carrier);
+
+  `IW_ASSERT(sample_spacing_a, sample_i.valid |-> !(same_in_s1 || same_in_s2 || same_in_s3))
+  `IW_PROVE(sample_spacing_p, !sample_i.valid || !(same_in_s1 || same_in_s2 || same_in_s3))
+  `IW_ASSERT(sum_spacing_a, s6_q.valid |-> !(s5_q.valid && (s5_q.carrier == s6_q.carrier)))
+  `IW_PROVE(sum_spacing_p, !s6_q.valid || !(s5_q.valid && (s5_q.carrier == s6_q.carrier)))
   `IW_ASSERT(smooth_spacing_a, !(s12_valid_q && s11_q.valid && (s11_q.carrier == s12_carrier_q)))
   `IW_ASSERT(power_bound_a, !s11_live || (power[2*NormW-1:31] == '0))
   `IW_ASSERT(ram_one_access_a, !(s1_q.valid && s2_q.valid && (s1_q.carrier == s2_q.carrier)))
