@@ -161,7 +161,7 @@ Weaknesses found and left
    * - First data symbol after a late detection
      - At 3 dB SNR the smoothed-peak centre is still more than 24 samples
        late in 5 of 200 flat trials after data (``make test-model-detect``)
-       and in 19 of 400 campaign trials (``make test-sync-detect``, latest
+       and in 20 of 400 campaign trials (``make test-sync-detect``, latest
        30). D0's window then starts up to 6 samples into its useful part
        until R's measurement moves it. This is the noise spread of the
        centre, about 10 samples at 3 dB, which the rule does not remove.
@@ -170,10 +170,6 @@ Weaknesses found and left
        centre toward the echo, so the first data symbols' first path lies
        before the window start until R's measurement moves the window. No
        case has such a channel.
-   * - Sample slip during S
-     - A slip inside S would move the centre by up to about 130 samples.
-       Slips come from the timing loop, which a restart clears, so none is
-       expected during a detection, but no case checks it.
    * - Early detections
      - At 3 dB SNR the centre can come up to 63 samples early, which puts
        R's window 103 samples before its useful part. The integer-offset

@@ -100,6 +100,14 @@ P is 35 bits signed per component and E is 34 bits unsigned. For S the phase
 of P is pi times the carrier frequency offset in subcarrier spacings, and
 |P| reaches E/2 on the plateau.
 
+One set of adders serves the four carriers in turn. The sums of a sample's
+carrier are read one clock before the add, so the carrier select is not in
+the adder path. This needs samples of one carrier to be at least four clocks
+apart, which the multiplexed stream guarantees, because then the sample in
+the adder never writes the sums that are being read. The rule is asserted at
+the input (sample_spacing_a) and at the read (sum_spacing_a). A restart in
+the clock of the read gives zero sums.
+
 Metric and threshold
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -289,6 +297,14 @@ The frame is S, R and then n_data data symbols, where n_data is cfg_i.n_data.
 The first period after a detection is R of frame 0, because the detected S
 has already passed the framer. Frames follow without gaps, and the frame
 counter wraps at 256.
+
+A slip changes only the length of a framer period and never the stream that
+the correlator reads, because the correlator is ahead of the framer. A slip
+therefore cannot move a detection. A slip at the start of an S period in
+track moves the expected position of the S check together with the window.
+The period that a detection places ends without a step, because the loops
+of the carrier are cleared at the detection and take no measurement before
+track (placed_period_no_step_a).
 
 .. list-table:: Tag of a framed sample
    :header-rows: 1
@@ -656,7 +672,7 @@ part, the integer offset check passes and the total offset
        track, derotation within 1.31 LSB in magnitude, a missing R result in
        acquire and in track, failure limits 0, 1 and 2
      - ``make test-sync-unit``
-     - 16 of 16 carriers
+     - 20 of 20 carriers
    * - the 16-sample step before D0, one 8-sample step after the first R
        correction, then eight single slips after a second 8-sample R
        correction a period later, on S and on R, with win_offset following
@@ -666,8 +682,8 @@ part, the integer offset check passes and the total offset
    * - at least 99 % detection at 3 dB SNR over 400 seeded trials, half of
        them on the two-ray channel, misses listed
      - ``make test-sync-detect``
-     - 100.00 % (400 of 400); R's window 1.3 samples late on average, from
-       63 samples early to 30 late, and 19 of 400 more than 24 samples late
+     - 100.00 % (400 of 400); R's window 1.8 samples late on average, from
+       63 samples early to 30 late, and 20 of 400 more than 24 samples late
    * - the detection rule in double precision: noiseless after data on the
        frames of 100 case seeds and after silence, no center more than 24
        samples late; at 3 dB SNR after data and after silence, 200 trials
@@ -688,6 +704,12 @@ part, the integer offset check passes and the total offset
      - ``make test-sync-cut-plateau``
      - 4 of 4 carriers, middles of the cut runs 33 to 63 samples late, R's
        window at the model's sample
+   * - the directed frames run twice, with a single slip at the start of
+       S in frame 1 and without the reference measurements that order
+       slips; the S check passes after the slip, and the correlator finds
+       every centre at the same sample in both runs
+     - ``make test-sync-slip-on-s``
+     - 18 carriers with a slip at S, 54 centres equal
    * - a restart of each carrier in the clock in which the first sample of
        its data symbol D1, D2 or D3 reaches the output; data_start in that
        clock, no sample on sym_o, no later data_start of the old epoch, and a

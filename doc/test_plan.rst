@@ -52,14 +52,16 @@ Features and tests
    * - Correlator, framer, derotation, integer offset search
      - ``make test-sync-unit``, ``make test-sync-detect``,
        ``make test-sync-rsearch-margin``, ``make test-sync-cut-plateau``,
-       ``make test-sync-restart-clock``, ``make test-model-detect``,
-       ``make formal-sync-corr-v0`` to ``v3``
+       ``make test-sync-restart-clock``, ``make test-sync-slip-on-s``,
+       ``make test-model-detect``, ``make formal-sync-corr-v0`` to ``v3``
      - detection at 3 dB over 400 trials, the detection rule in double
        precision after data, after silence and after stronger data, a
        plateau cut by the hold-off, data_start in a restart clock, search
        margin at every offset including exactly ±4 spacings, slips, the
-       first R correction stepped whole, failed checks, correlator
-       isolation
+       first R correction stepped whole, failed checks, detection centres
+       unchanged by a slip at the start of S and no step in the period
+       that a detection places (placed_period_no_step_a), correlator
+       isolation and the sample spacing that the running sums rely on
    * - Shared transform and scheduler
      - ``make test-fft-transform``, ``make test-fft-sched``,
        ``make test-fft-shift``, ``make test-fft-restart``,

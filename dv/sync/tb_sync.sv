@@ -63,6 +63,10 @@ module tb_sync;
   string mode;
   int errors = 0;
 
+  // a second run without the reference measurements has no slips, and its centres must match
+  int hold_meas = 0;
+  int centre_fd = 0;
+
   // cut plateau: R window of the expected detection and lateness of the cut run, from the stimulus
   int expect_r_start[MaxTrials][NumCarriers];
   int cut_late[MaxTrials][NumCarriers];
@@ -216,6 +220,12 @@ module tb_sync;
   int lock_losses[NumCarriers];
   int reqs_with_loss[NumCarriers];
 
+  // slip at the start of an S, against the centres that the correlator finds
+  int corr_rows[NumCarriers];
+  int centres[NumCarriers][$];
+  int s_slip_frame[NumCarriers];
+  int s_slip_checks[NumCarriers];
+
   // restart in the clock of a data symbol's first sample on sym_o
   localparam int unsigned PeriodClocks = ClocksPerSymbol;
   int restart_at[NumCarriers];
@@ -266,6 +276,10 @@ module tb_sync;
       results_seen[c] = 0;
       lock_losses[c] = 0;
       reqs_with_loss[c] = 0;
+      corr_rows[c] = 0;
+      centres[c].delete();
+      s_slip_frame[c] = -1;
+      s_slip_checks[c] = 0;
       restart_at[c] = -1;
       restart_target[c] = 1 + c % 3;
       restart_clock[c] = -1;
@@ -395,11 +409,20 @@ module tb_sync;
           cause = $sformatf("%0d data starts", data_starts[c]);
         if (cause == "" && s_checks[c] < 1) cause = "S of frame 1 not confirmed";
         if (cause == "" && status_o[c].state != SyncTrack) cause = "not in track";
-        if (cause == "" && slips_seen[c] < 4)
-          cause = $sformatf("%0d slips after an 8-sample correction", slips_seen[c]);
-        if (cause == "" && slip_kinds[c] != 3) cause = "no slip on both S and R";
-        if (cause == "" && settle_jumps[c] != 1)
-          cause = $sformatf("%0d 8-sample steps after the first reference measurement", settle_jumps[c]);
+        if (hold_meas != 0) begin
+          if (cause == "" && slips_seen[c] != 1)
+            cause = $sformatf("%0d steps without reference measurements", slips_seen[c]);
+        end else begin
+          if (cause == "" && slips_seen[c] < 4)
+            cause = $sformatf("%0d slips after an 8-sample correction", slips_seen[c]);
+          if (cause == "" && slip_kinds[c] != 3) cause = "no slip on both S and R";
+          if (cause == "" && s_slip_checks[c] < 1)
+            cause = "S check missed after a slip at the start of S";
+          if (cause == "" && settle_jumps[c] != 1)
+            cause = $sformatf(
+                "%0d 8-sample steps after the first reference measurement", settle_jumps[c]
+            );
+        end
         if (cause == "" && win_jumps[c] != 0)
           cause = $sformatf("%0d window offset jumps", win_jumps[c]);
         if (cause == "" && loop_jumps[c] != 0)
@@ -423,6 +446,17 @@ module tb_sync;
             "MEASURED sync_directed trial=%0d carrier=%0d cfo=%0.2f timing=%0.0f offset_err=%0.4f slope_err=%0.2e mag_err=%0.2f slips=%0d fail_limit=%0d rsearch_fail=%0d",
             t, c, cfo[t][c], timing, offset_err, slope_err[c], mag_err[c], slips_seen[c],
             fail_limit[t][c], fail_pulses[c]);
+        if (centres[c].size() >= 2)
+          $display(
+              "MEASURED sync_slip_on_s trial=%0d carrier=%0d slip_frame=%0d checks_after_slip=%0d centre_shift=%0d",
+              t,
+              c,
+              s_slip_frame[c],
+              s_slip_checks[c],
+              centres[c][1] - centres[c][0] - (n_data[t][c] + 2) * int'(SymLen)
+          );
+        if (centre_fd != 0)
+          foreach (centres[c][k]) $fdisplay(centre_fd, "%0d %0d %0d %0d", t, c, k, centres[c][k]);
       end
       if (timing > worst_timing || -timing > worst_timing)
         worst_timing = timing < 0 ? -timing : timing;
@@ -543,10 +577,20 @@ module tb_sync;
   // events and results
   always @(posedge clk_i) begin
     if (rst_ni) begin
+      if (dut.corr_row.valid && dut.corr_row.epoch == epoch_i[dut.corr_row.carrier]) begin
+        automatic int c = int'(dut.corr_row.carrier);
+        if (dut.corr_row.detect) centres[c].push_back(corr_rows[c] - int'(dut.corr_row.age));
+        corr_rows[c]++;
+      end
       for (int c = 0; c < NumCarriers; c++) begin
+        if (restart_i[c]) corr_rows[c] = 0;
+        if (slip_o[c] && dut.u_framer.kind_q[c] == SymS)
+          s_slip_frame[c] = int'(dut.u_framer.frame_q[c]);
         if (frame_detected_o[c]) begin
           if (detect_seen[c] == 0) detect_seen[c] = 1;
           else s_checks[c]++;
+          if (dut.u_framer.kind_q[c] == SymS && s_slip_frame[c] == int'(dut.u_framer.frame_q[c]))
+            s_slip_checks[c]++;
         end
         if (data_start_o[c]) data_starts[c]++;
         if (mode == "restart") begin
@@ -598,7 +642,7 @@ module tb_sync;
       else if (ref_meas_due[c] == 2) ref_meas_due[c] = 3;
     end
     for (int c = 0; c < NumCarriers; c++) begin
-      if (ref_meas_due[c] == 1 || ref_meas_due[c] == 3) begin
+      if (hold_meas == 0 && (ref_meas_due[c] == 1 || ref_meas_due[c] == 3)) begin
         meas_i.valid <= 1'b1;
         meas_i.carrier <= carrier_t'(c);
         meas_i.epoch <= epoch_i[c];
@@ -640,9 +684,15 @@ module tb_sync;
     int got;
     logic [31:0] word;
     string dir;
+    string centre_path;
     longint watchdog;
     if (!$value$plusargs("stim=%s", dir)) $fatal(1, "no +stim");
     if (!$value$plusargs("mode=%s", mode)) mode = "directed";
+    void'($value$plusargs("hold_meas=%d", hold_meas));
+    if ($value$plusargs("centres=%s", centre_path)) begin
+      centre_fd = $fopen(centre_path, "w");
+      if (centre_fd == 0) $fatal(1, "cannot open %s", centre_path);
+    end
     load_trials({dir, "/trials.txt"});
     if (mode == "cut") load_expect({dir, "/expect.txt"});
     hex_fd = $fopen({dir, "/samples.hex"}, "r");
@@ -719,6 +769,7 @@ module tb_sync;
       $display("RESULT sync_%s %s (%0d of %0d carriers)", mode == "directed" ? "unit" : mode,
                errors == 0 ? "PASS" : "FAIL", hits, hits + misses);
     end
+    if (centre_fd != 0) $fclose(centre_fd);
     $finish;
   end
 

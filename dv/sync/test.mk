@@ -5,10 +5,10 @@ SYNC_SRC := $(IW_ROOT)/rtl/iw_pkg.sv $(IW_ROOT)/rtl/iw_ram_1p.sv \
 SYNC_RUN := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS += test-sync-unit test-sync-detect test-sync-rsearch-margin test-sync-cut-plateau \
-  test-sync-restart-clock
+  test-sync-restart-clock test-sync-slip-on-s
 
 .PHONY: test-sync-unit test-sync-detect test-sync-rsearch-margin test-sync-cut-plateau \
-  test-sync-restart-clock
+  test-sync-restart-clock test-sync-slip-on-s
 
 $(SYNC_TB): $(SYNC_SRC) $(IW_ROOT)/rtl/sync/iw_sync.f
 	mkdir -p $(SYNC_BUILD)
@@ -42,6 +42,25 @@ test-sync-restart-clock: $(SYNC_TB)
 	$(SYNC_TB) +stim=$(SYNC_BUILD)/restart +mode=restart $(SYNC_RUN) | tee $(SYNC_BUILD)/restart.log
 	grep -q "^RESULT sync_restart PASS" $(SYNC_BUILD)/restart.log
 	! grep -q "FAIL\|%Error" $(SYNC_BUILD)/restart.log
+
+# the directed frames with slips at the start of S and again without the measurements that order
+# them; the correlator's centres must be the same sample in both runs
+test-sync-slip-on-s: $(SYNC_TB)
+	$(PY) $(IW_ROOT)/dv/sync/gen_sync_stim.py --out $(SYNC_BUILD)/slip --mode directed --seed $(SEED)
+	rm -f $(SYNC_BUILD)/slip/centres_slip.txt $(SYNC_BUILD)/slip/centres_held.txt
+	$(SYNC_TB) +stim=$(SYNC_BUILD)/slip +mode=directed +centres=$(SYNC_BUILD)/slip/centres_slip.txt \
+	  $(SYNC_RUN) > $(SYNC_BUILD)/slip_on_s.log
+	$(SYNC_TB) +stim=$(SYNC_BUILD)/slip +mode=directed +hold_meas=1 \
+	  +centres=$(SYNC_BUILD)/slip/centres_held.txt $(SYNC_RUN) > $(SYNC_BUILD)/slip_held.log
+	grep "sync_slip_on_s\|^RESULT" $(SYNC_BUILD)/slip_on_s.log
+	grep "^RESULT" $(SYNC_BUILD)/slip_held.log
+	@if grep -q "^RESULT sync_unit PASS" $(SYNC_BUILD)/slip_on_s.log && \
+	  grep -q "^RESULT sync_unit PASS" $(SYNC_BUILD)/slip_held.log && \
+	  ! grep -q "FAIL\|%Error" $(SYNC_BUILD)/slip_on_s.log $(SYNC_BUILD)/slip_held.log && \
+	  test -s $(SYNC_BUILD)/slip/centres_slip.txt && \
+	  cmp -s $(SYNC_BUILD)/slip/centres_slip.txt $(SYNC_BUILD)/slip/centres_held.txt; then \
+	  echo "RESULT sync_slip_on_s PASS ($$(wc -l < $(SYNC_BUILD)/slip/centres_slip.txt) centres equal)"; \
+	else echo "RESULT sync_slip_on_s FAIL"; exit 1; fi
 
 test-sync-rsearch-margin:
 	$(PY) $(IW_ROOT)/dv/sync/rsearch_margin.py 300

@@ -441,6 +441,31 @@ module iw_sync_framer
   logic s_frame_ok;
   assign s_frame_ok = (derot_o.tag.frame != '0) || wrapped_q[derot_o.tag.carrier];
 
+  // The period that a detection places ends without a step, so the window of R lies where the
+  // correlator put it. The correlator reads the stream ahead of the framer, and a slip moves only
+  // the framer's count, never the samples that the detection is found on.
+  logic [NumCarriers-1:0] placed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      placed_q <= '0;
+    end else begin
+      if (row_framing && row_end) begin
+        placed_q[rc] <= 1'b0;
+      end
+      if (detect_take) begin
+        placed_q[rc] <= 1'b1;
+      end
+      for (int c = 0; c < NumCarriers; c++) begin
+        if (restart_i[c]) begin
+          placed_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  `IW_ASSERT(placed_period_no_step_a, (row_framing && row_end && placed_q[rc]) |-> (row_step == '0))
+  `IW_PROVE(placed_period_no_step_p, !(row_framing && row_end && placed_q[rc]) || (row_step == '0))
   `IW_ASSERT(first_has_window_a,
              !(derot_o.valid && derot_o.tag.first) || (derot_o.tag.kind != SymS) || s_frame_ok)
   `IW_ASSERT(result_not_lost_a, !(search_i.valid && result_q.valid && !result_take))
