@@ -166,7 +166,7 @@ module iw_sync_corr_miter
       s11_same_p, (u_a.s11_q.carrier == u_b.s11_q.carrier) && same_tail(
       u_a.s11_q.carrier != VictimCarrier, u_a.s11_q == u_b.s11_q) && same_tail(
       (u_a.s11_q.carrier != VictimCarrier) && u_a.s11_q.valid,
-      (u_a.s11_p_re_q == u_b.s11_p_re_q) && (u_a.s11_p_im_q == u_b.s11_p_im_q) && (u_a.s11_lhs_q == u_b.s11_lhs_q) && (u_a.s11_rhs_q == u_b.s11_rhs_q) && (u_a.s11_enough_q == u_b.s11_enough_q)
+      (u_a.s11_p_re_q == u_b.s11_p_re_q) && (u_a.s11_p_im_q == u_b.s11_p_im_q) && (u_a.s11_lhs_q == u_b.s11_lhs_q) && (u_a.s11_rhs_q == u_b.s11_rhs_q) && (u_a.s11_enough_q == u_b.s11_enough_q) && (u_a.s11_open_q == u_b.s11_open_q) && (u_a.s11_quiet_q == u_b.s11_quiet_q) && (u_a.s11_len_q == u_b.s11_len_q) && (u_a.s11_run_re_q == u_b.s11_run_re_q) && (u_a.s11_run_im_q == u_b.s11_run_im_q) && (u_a.s11_smooth_q == u_b.s11_smooth_q)
       ))
 
   logic other;

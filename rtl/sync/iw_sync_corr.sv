@@ -400,18 +400,47 @@ module iw_sync_corr
   logic open_run, follow_run;
   logic [RunW-1:0] peak_age;
 
+  // The run state of a carrier is read a stage early, like the running sums, so the carrier select
+  // stays out of the run logic and its adders. Nothing writes that carrier in between, because its
+  // samples are at least four clocks apart, and a clear in the read clock is applied to the copy.
+  carrier_t early_carrier;
+  logic early_cleared;
+  logic s11_open_q, s11_cut_q;
+  logic [RunW-1:0] s11_len_q, s11_last_q, s11_peak_pos_q;
+  logic [6:0] s11_quiet_q;
+  logic [4:0] s11_run_shift_q;
+  run_acc_t s11_run_re_q, s11_run_im_q;
+  smooth_t s11_smooth_q, s11_peak_value_q;
+
+  assign early_carrier = s10_q.carrier;
+  assign early_cleared = restart_q[early_carrier];
+
+  always_ff @(posedge clk_i) begin
+    s11_open_q       <= early_cleared ? 1'b0 : run_open_q[early_carrier];
+    s11_quiet_q      <= early_cleared ? '0 : quiet_q[early_carrier];
+    s11_cut_q        <= run_cut_q[early_carrier];
+    s11_len_q        <= run_len_q[early_carrier];
+    s11_last_q       <= run_last_q[early_carrier];
+    s11_peak_pos_q   <= peak_pos_q[early_carrier];
+    s11_run_shift_q  <= run_shift_q[early_carrier];
+    s11_run_re_q     <= run_re_q[early_carrier];
+    s11_run_im_q     <= run_im_q[early_carrier];
+    s11_smooth_q     <= smooth_q[early_carrier];
+    s11_peak_value_q <= peak_value_q[early_carrier];
+  end
+
   assign s11_live = s11_q.valid && (s11_q.epoch == epoch_i[s11_q.carrier]) &&
       !restart_q[s11_q.carrier];
   assign rc = s11_q.carrier;
-  assign next_len = run_len_q[rc] + 1'b1;
+  assign next_len = s11_len_q + 1'b1;
   assign s11_armed = s11_q.count >= CountW'(FftN - 1);
-  assign next_quiet = (run_open_q[rc] || (quiet_q[rc] != 7'(RunGap))) ? quiet_q[rc] + 1'b1 :
-      quiet_q[rc];
-  assign close_run = run_open_q[rc] && !s11_eligible && (next_quiet == 7'(RunGap));
-  assign abandon_run = run_open_q[rc] && !close_run && (next_len == RunW'(RunMax));
-  assign open_run = s11_live && !run_open_q[rc] && s11_eligible;
-  assign follow_run = s11_live && run_open_q[rc] && !close_run && !abandon_run;
-  assign peak_age = next_len - peak_pos_q[rc];
+  assign next_quiet = (s11_open_q || (s11_quiet_q != 7'(RunGap))) ? s11_quiet_q + 1'b1 :
+      s11_quiet_q;
+  assign close_run = s11_open_q && !s11_eligible && (next_quiet == 7'(RunGap));
+  assign abandon_run = s11_open_q && !close_run && (next_len == RunW'(RunMax));
+  assign open_run = s11_live && !s11_open_q && s11_eligible;
+  assign follow_run = s11_live && s11_open_q && !close_run && !abandon_run;
+  assign peak_age = next_len - s11_peak_pos_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -434,13 +463,13 @@ module iw_sync_corr
         end
       end
       row_o.valid <= s11_live;
-      row_o.detect  <= s11_live && close_run && !run_cut_q[rc] &&
-          (run_last_q[rc] >= RunW'(RunMinLast)) && (peak_age <= RunW'(PeakAgeMax));
+      row_o.detect  <= s11_live && close_run && !s11_cut_q &&
+          (s11_last_q >= RunW'(RunMinLast)) && (peak_age <= RunW'(PeakAgeMax));
       row_o.carrier <= s11_q.carrier;
       row_o.epoch <= s11_q.epoch;
       row_o.age <= peak_age + RunW'(PeakLag);
-      row_o.acc_re <= run_re_q[rc];
-      row_o.acc_im <= run_im_q[rc];
+      row_o.acc_re <= s11_run_re_q;
+      row_o.acc_im <= s11_run_im_q;
       row_o.data <= s11_q.old;
       // quiet samples since the last eligible one, counted from the end of the hold-off
       if (s11_live && s11_armed) begin
@@ -448,12 +477,12 @@ module iw_sync_corr
       end
 
       if (s11_live) begin
-        if (!run_open_q[rc]) begin
+        if (!s11_open_q) begin
           if (s11_eligible) begin
             // A run that opens before 64 quiet samples have passed may have lost its start to the
             // hold-off, even when the metric crossed a few samples after it, so it gives no center.
             run_open_q[rc] <= 1'b1;
-            run_cut_q[rc] <= quiet_q[rc] != 7'(RunGap);
+            run_cut_q[rc] <= s11_quiet_q != 7'(RunGap);
             run_len_q[rc] <= '0;
             run_last_q[rc] <= '0;
             run_re_q[rc] <= RunAccW'(s11_p_re_q);
@@ -466,8 +495,8 @@ module iw_sync_corr
           run_len_q[rc] <= next_len;
           if (s11_eligible) begin
             run_last_q[rc] <= next_len;
-            run_re_q[rc]   <= run_re_q[rc] + RunAccW'(s11_p_re_q);
-            run_im_q[rc]   <= run_im_q[rc] + RunAccW'(s11_p_im_q);
+            run_re_q[rc]   <= s11_run_re_q + RunAccW'(s11_p_re_q);
+            run_im_q[rc]   <= s11_run_im_q + RunAccW'(s11_p_im_q);
           end
         end
       end
@@ -484,14 +513,15 @@ module iw_sync_corr
   smooth_t s12_power_q;
   smooth_diff_t smooth_diff;
   logic signed [SmoothW-1:0] s12_step_q;
+  smooth_t s12_smooth_q, s12_peak_value_q;
   smooth_t smooth_next;
 
   // The power is taken at the shift of the run's first sample, so that a change of the
   // normalization inside the run does not step the smoothed value.
   assign power = (2 * NormW)'(s11_lhs_q >> 2);
-  assign shift_diff = open_run ? '0 : 6'(s11_shift_q) - 6'(run_shift_q[rc]);
+  assign shift_diff = open_run ? '0 : 6'(s11_shift_q) - 6'(s11_run_shift_q);
 
-  assign smooth_diff = $signed({1'b0, power_run}) - $signed({1'b0, smooth_q[rc]});
+  assign smooth_diff = $signed({1'b0, power_run}) - $signed({1'b0, s11_smooth_q});
 
   // Power stays below 2^31 because |P| <= E/2 and E' < 2^16, so the unshifted power at
   // k - k_0 = 3 fits Q without saturation.
@@ -531,8 +561,13 @@ module iw_sync_corr
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    s12_smooth_q     <= s11_smooth_q;
+    s12_peak_value_q <= s11_peak_value_q;
+  end
+
   // the filter opens at half the first power, near where it would stand on a rising slope
-  assign smooth_next = s12_open_q ? (s12_power_q >> 1) : smooth_q[s12_carrier_q] + s12_step_q;
+  assign smooth_next = s12_open_q ? (s12_power_q >> 1) : s12_smooth_q + s12_step_q;
 
   // the first sample of the largest smoothed power is the peak
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -544,7 +579,7 @@ module iw_sync_corr
       end
     end else if (s12_valid_q) begin
       smooth_q[s12_carrier_q] <= smooth_next;
-      if (s12_open_q || (smooth_next > peak_value_q[s12_carrier_q])) begin
+      if (s12_open_q || (smooth_next > s12_peak_value_q)) begin
         peak_value_q[s12_carrier_q] <= smooth_next;
         peak_pos_q[s12_carrier_q]   <= s12_pos_q;
       end
@@ -552,16 +587,20 @@ module iw_sync_corr
   end
 
   // samples of one carrier are at least four clocks apart, which the early read of the sums needs
-  logic same_in_s1, same_in_s2, same_in_s3;
+  logic same_in_s1, same_in_s2, same_in_s3, same_run_s11, same_run_s12;
 
-  assign same_in_s1 = s1_q.valid && (s1_q.carrier == sample_i.carrier);
-  assign same_in_s2 = s2_q.valid && (s2_q.carrier == sample_i.carrier);
-  assign same_in_s3 = s3_q.valid && (s3_q.carrier == sample_i.carrier);
+  assign same_in_s1   = s1_q.valid && (s1_q.carrier == sample_i.carrier);
+  assign same_in_s2   = s2_q.valid && (s2_q.carrier == sample_i.carrier);
+  assign same_in_s3   = s3_q.valid && (s3_q.carrier == sample_i.carrier);
+  assign same_run_s11 = s11_q.valid && (s11_q.carrier == s10_q.carrier);
+  assign same_run_s12 = s12_valid_q && (s12_carrier_q == s10_q.carrier);
 
   `IW_ASSERT(sample_spacing_a, sample_i.valid |-> !(same_in_s1 || same_in_s2 || same_in_s3))
   `IW_PROVE(sample_spacing_p, !sample_i.valid || !(same_in_s1 || same_in_s2 || same_in_s3))
   `IW_ASSERT(sum_spacing_a, s6_q.valid |-> !(s5_q.valid && (s5_q.carrier == s6_q.carrier)))
   `IW_PROVE(sum_spacing_p, !s6_q.valid || !(s5_q.valid && (s5_q.carrier == s6_q.carrier)))
+  `IW_ASSERT(run_spacing_a, s10_q.valid |-> !(same_run_s11 || same_run_s12))
+  `IW_PROVE(run_spacing_p, !s10_q.valid || !(same_run_s11 || same_run_s12))
   `IW_ASSERT(smooth_spacing_a, !(s12_valid_q && s11_q.valid && (s11_q.carrier == s12_carrier_q)))
   `IW_ASSERT(power_bound_a, !s11_live || (power[2*NormW-1:31] == '0))
   `IW_ASSERT(ram_one_access_a, !(s1_q.valid && s2_q.valid && (s1_q.carrier == s2_q.carrier)))
