@@ -136,7 +136,10 @@ two copies by hierarchical name and Yosys reads no unpacked memory word that
 way. All correlator registers reset to zero, so the harness holds rst_ni high
 and starts both copies from zero. The helper properties read the pipeline and
 window registers of iw_sync_corr by name (count_q, wptr_q, sum_re_q, sum_im_q,
-energy_q, run_*_q, ram_rdata, s1_q to s11_q and their data registers).
+energy_q, run_*_q, ram_rdata, s1_q to s11_q and their data registers). The
+jobs also prove the unit's own sample_spacing_p, sum_spacing_p and
+run_spacing_p, the spacing of one carrier's samples that the early reads of
+the running sums and of the run state rely on.
 
 In the write-side proof of iw_chest only the payload of the victim's bins
 differs. Their valid bits, symbol kinds, epochs, first and last flags and
@@ -518,7 +521,9 @@ the earlier jobs of the run.
    * - ddc_same_carrier_a, ddc_isolated_a (iw_ddc_miter)
      - ``make test-formal-sva``
    * - corr_same_carrier_a, corr_isolated_a (iw_sync_corr_miter)
-     - ``make test-formal-sva``
+     - ``make test-formal-sva``, and sample_spacing_a, sum_spacing_a and
+       run_spacing_a of the unit RTL in ``make test-sync-unit`` and the
+       other tb_sync targets
    * - start_isolated_a, done_isolated_a, cp_isolated_a, word_isolated_a,
        pilot_isolated_a (iw_chest_write_miter)
      - ``make test-formal-sva``
@@ -658,7 +663,10 @@ job's tools, which is close to the wall time of the job on an idle core.
 
 The processor times add up to about 1,790 s, and the longest job took 125 s of
 processor time. On eight idle cores ``make formal`` therefore takes about four
-minutes. An earlier run with limits of 300 s and 420 s stopped the four
+minutes. After the running sums and the run state of the correlator were
+read a stage early, formal-sync-corr-v0 to v3 ran again, two at a time beside
+two synthesis runs at a load average of about 33, and passed in 133 to 173 s
+of wall time and 40 to 43 s of processor time. An earlier run with limits of 300 s and 420 s stopped the four
 halfband jobs at step 82 to 87 of 96 under a load average of 50 to 64, which
 is why the limits are 420 s and 480 s. At eight queue entries the pdr jobs of
 the queue took 277 to 340 s of wall time beside four to six other proofs at a
@@ -675,7 +683,10 @@ they need several cores for well over the limit. They run on their own with
 their own rules (1,500 s and 2,400 s). In the last runs, each on its own
 beside other builds at a load average of 22 to 29, ``make equiv-chest-m11``
 passed with 684 of 684 partitions proved in 327 s, and ``make equiv-sync-m16``
-passed with 1,476 of 1,476 partitions proved in 696 s.
+passed with 1,476 of 1,476 partitions proved in 696 s. After the framer gained
+the flag of placed_period_no_step_a, ``make equiv-sync-m16`` passed again with
+1,476 of 1,476 partitions proved in 1,379 s, beside two synthesis runs at a
+load average of about 33.
 
 What is not proved
 ------------------
@@ -717,7 +728,9 @@ What is not proved
   another carrier's job is outside the proof, because the engine serves one
   job at a time.
 * The framer, derotator, integer offset search and loops of iw_sync have no
-  proof.
+  proof. The framer's placed_period_no_step_p is written for a proof, but no
+  harness reads the framer, so the property runs only as
+  placed_period_no_step_a in simulation.
 * Delivery of data values through the output buffer is not proved, because
   the proof leaves the RAM data free. Progress of the output is not proved,
   because tready is free.

@@ -147,7 +147,9 @@ Features not yet built or not yet run
        ``make equiv-sync-m16`` (1,476 partitions, 696 s) need several cores
        for longer than the formal time limit, so they run on their own.
        Both passed on the RTL before this landing's change of the chest
-       frequency interpolation, and M11 was not run again after it.
+       frequency interpolation, and M11 was not run again after it. M16
+       passed again on the current iw_sync RTL (1,476 partitions, 1,379 s
+       at a load average of about 33).
 
 Weaknesses found and left
 -------------------------

@@ -202,9 +202,11 @@ start value is (|P'|^2 / 64) >> 1, and every step
 (|P'|^2 4^(k - k_0) / 64 - Q) >>> 6 is rounded toward minus infinity. Because
 |P| <= E/2 and E' < 2^16, |P'|^2 stays below 2^31, so the quantity fits Q at
 k - k_0 = 3 without saturation. Q and
-the peak are updated in a stage after the run logic, which is safe because
-two samples of one carrier are at least four clocks apart. The bound of 727
-samples keeps the age of a detection, n - c, below 800 samples.
+the peak are updated in a stage after the run logic. The run state, Q and
+the peak of a sample's carrier are read one clock before the run logic, as
+the running sums are (run_spacing_a). Both are safe because two samples of
+one carrier are at least four clocks apart. The bound of 727 samples keeps
+the age of a detection, n - c, below 800 samples.
 
 The rule on quiet samples keeps a plateau that the hold-off cut from being
 taken as whole. A run that opens at n = 1,023 has lost its start, and at
