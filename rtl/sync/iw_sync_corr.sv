@@ -519,7 +519,9 @@ module iw_sync_corr
   // The power is taken at the shift of the run's first sample, so that a change of the
   // normalization inside the run does not step the smoothed value.
   assign power = (2 * NormW)'(s11_lhs_q >> 2);
-  assign shift_diff = open_run ? '0 : 6'(s11_shift_q) - 6'(s11_run_shift_q);
+  // A run that is not open takes its power at its own shift. The live and eligible flags are left
+  // out of the select, because the epoch compare behind them comes late from the ports.
+  assign shift_diff = s11_open_q ? 6'(s11_shift_q) - 6'(s11_run_shift_q) : '0;
 
   assign smooth_diff = $signed({1'b0, power_run}) - $signed({1'b0, s11_smooth_q});
 
