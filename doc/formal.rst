@@ -665,8 +665,8 @@ The processor times add up to about 1,790 s, and the longest job took 125 s of
 processor time. On eight idle cores ``make formal`` therefore takes about four
 minutes. After the running sums and the run state of the correlator were
 read a stage early, formal-sync-corr-v0 to v3 ran again, two at a time beside
-two synthesis runs at a load average of about 33, and passed in 133 to 173 s
-of wall time and 40 to 43 s of processor time. An earlier run with limits of 300 s and 420 s stopped the four
+two synthesis runs at a load average of about 13, and passed in 63 to 78 s
+of wall time and 34 to 39 s of processor time. An earlier run with limits of 300 s and 420 s stopped the four
 halfband jobs at step 82 to 87 of 96 under a load average of 50 to 64, which
 is why the limits are 420 s and 480 s. At eight queue entries the pdr jobs of
 the queue took 277 to 340 s of wall time beside four to six other proofs at a
