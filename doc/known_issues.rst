@@ -68,25 +68,17 @@ Failing tests
        check back to base_q), one feed-forward sum (9) and one bandpass
        loop (1). The same loop RTL mapped 0.7 ns worse in another run, and
        the flow maps against the typical library while the check is at the
-       slow corner. iw_sync misses by 0.565 ns over 47 of 9,890 endpoints
-       (``make synth-unit SYN_UNIT=sync``, 193,247 cells, run on this
-       landing's RTL before the last two changes to the smoothed peak), all
-       on the correlator's running sums, where the carrier of the sample
-       selects the accumulator ahead of the add. That path did not change
-       in this landing and had +0.81 ns before, so the miss comes from how
-       the flow mapped it this time. Reading the accumulator of the next
-       sample's carrier one stage earlier, which is safe because samples of
-       one carrier are at least four clocks apart, would take the select out
-       of the path; it was not built in this landing. The other units meet
-       unit by unit: iw_chest +0.81 ns, iw_ddc +0.54 ns, iw_eq +1.37 ns,
-       iw_csr +1.75 ns and iw_fft +1.25 ns (``make synth-unit``). ``make synth`` of the full design was started
+       slow corner. The other units meet unit by unit: iw_chest +0.81 ns,
+       iw_ddc +0.54 ns, iw_eq +1.37 ns, iw_csr +1.75 ns, iw_fft +1.25 ns and
+       iw_sync +0.549 ns, the last mapped at the slow corner
+       (``make synth-unit``). ``make synth`` of the full design was started
        on the RTL at the start of this landing and had not finished when it
        landed.
    * - Size
      - About 1.15 million cells by unit figures: iw_fe 290,328 (stage 1
        145,071 and each stage 2 34,392 to 35,845), iw_chest 254,622 (up
        from 218,008 for the twelve-tap frequency interpolation), iw_ddc
-       210,487, iw_sync 193,247, iw_fft 136,000, iw_eq 43,301 and iw_csr
+       210,487, iw_sync 195,729, iw_fft 136,000, iw_eq 43,301 and iw_csr
        11,917 (``make synth-unit``). The submodules of iw_ddc add up to
        146,746 cells in ``make pnr-floorplan`` runs, against 210,487 for the
        unit, which is not explained.
@@ -234,6 +226,12 @@ Weaknesses found and left
      - It is built from the logarithms of |H|^2 and the noise variance
        separately, so it is monotonic in each and within 1.67 steps of the
        ideal function of their ratio, not strictly a function of the ratio.
+   * - iw_sync timing margin
+     - The worst path, the correlator's products of the newest and the
+       middle sample and their sum in one stage (s5_in_im_q), has +0.549 ns
+       in ``make synth-unit SYN_UNIT=sync``. The same RTL gave +1.327 ns with
+       the correlator synthesized alone (``SYN_TOP=iw_sync_corr``), so the
+       margin depends on how synthesis maps those products.
    * - iw_ddc timing margin
      - The worst internal path has +0.54 ns. An equivalent form of the HB2
        delay lines missed by 1.5 ns, so the margin depends on how synthesis
