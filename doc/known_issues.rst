@@ -198,7 +198,9 @@ Features not yet built or not yet run
        ``make equiv-sync-m16`` (1,476 partitions, 696 s) need several cores
        for longer than the formal time limit, so they run on their own.
        Both passed on the RTL before this landing's change of the chest
-       frequency interpolation, and M11 was not run again after it.
+       frequency interpolation, and M11 was not run again after it. M16
+       passed again on the current iw_sync RTL (1,476 partitions, 1,379 s
+       at a load average of about 33).
 
 Weaknesses found and left
 -------------------------
@@ -212,7 +214,7 @@ Weaknesses found and left
    * - First data symbol after a late detection
      - At 3 dB SNR the smoothed-peak centre is still more than 24 samples
        late in 5 of 200 flat trials after data (``make test-model-detect``)
-       and in 19 of 400 campaign trials (``make test-sync-detect``, latest
+       and in 20 of 400 campaign trials (``make test-sync-detect``, latest
        30). D0's window then starts up to 6 samples into its useful part
        until R's measurement moves it. This is the noise spread of the
        centre, about 10 samples at 3 dB, which the rule does not remove.
@@ -229,10 +231,6 @@ Weaknesses found and left
        about 1.5 dB. The interface chapter gives no decimation phase of a
        carrier at the top level, so the bit-exact front-end models cannot
        take its place.
-   * - Sample slip during S
-     - A slip inside S would move the centre by up to about 130 samples.
-       Slips come from the timing loop, which a restart clears, so none is
-       expected during a detection, but no case checks it.
    * - Early detections
      - At 3 dB SNR the centre can come up to 63 samples early, which puts
        R's window 103 samples before its useful part. The integer-offset
@@ -295,6 +293,12 @@ Weaknesses found and left
      - It is built from the logarithms of |H|^2 and the noise variance
        separately, so it is monotonic in each and within 1.67 steps of the
        ideal function of their ratio, not strictly a function of the ratio.
+   * - iw_sync timing margin
+     - The worst path, the correlator's products of the newest and the
+       middle sample and their sum in one stage (s5_in_im_q), has +0.549 ns
+       in ``make synth-unit SYN_UNIT=sync``. The same RTL gave +1.327 ns with
+       the correlator synthesized alone (``SYN_TOP=iw_sync_corr``), so the
+       margin depends on how synthesis maps those products.
    * - First halfband saturation
      - It cannot be reached from iw_ddc's inputs, so
        ``make test-ddc-hb1-saturation`` drives iw_ddc_hb1 alone.
