@@ -686,10 +686,12 @@ specification, the model and the RTL.
      - A sample slip during S breaks the alignment of its halves and moves
        the centre by up to about 130 samples noiseless.
      - medium
-     - None. Slips come from the timing loop, which does not run before a
-       detection, so only a re-acquisition of a tracked carrier can see one.
-       Not checked in a directed case.
-     - none
+     - None needed. The correlator reads the stream ahead of the framer, so a
+       slip changes only the framer's count and never the samples a
+       detection is found on. A case slips at the start of S and finds every
+       centre in place, and an assertion holds the period that a detection
+       places free of steps.
+     - ``make test-sync-slip-on-s``
    * - J8
      - The detection campaign counts any detection, including a badly timed
        one.
