@@ -457,6 +457,32 @@ toggle matches the slot counter, that every narrowed angle stage holds the
 full-width result, that no valid sample is given to a carrier whose plan was
 not ok, and that the output is never unknown.
 
+Synthesis at the slow corner (``make synth-unit SYN_UNIT=ddc``) gives the
+figures below. The worst setup slack is +5.04 ns, on the phase accumulator
+of a mixer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Flops
+   * - iw_ddc_mixer, each of four
+     - 14,081 to 14,262
+     - 1,184
+   * - iw_ddc_hb1, each of four
+     - 5,897 to 5,989
+     - 1,125
+   * - iw_ddc_hb2
+     - 39,224
+     - 7,188
+   * - iw_ddc, own logic
+     - 228
+     - 67
+   * - iw_ddc, whole
+     - 119,897
+     - 16,491
+
 Verification
 ------------
 

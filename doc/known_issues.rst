@@ -80,7 +80,7 @@ Failing tests
        sample's carrier one stage earlier, which is safe because samples of
        one carrier are at least four clocks apart, would take the select out
        of the path; it was not built in this landing. The other units meet
-       unit by unit: iw_chest +0.81 ns, iw_ddc +5.02 ns (mapped at the slow
+       unit by unit: iw_chest +0.81 ns, iw_ddc +5.04 ns (mapped at the slow
        corner), iw_eq +1.37 ns, iw_csr +1.75 ns and iw_fft +1.25 ns (``make synth-unit``). ``make synth`` of the full design was started
        on the RTL at the start of this landing and had not finished when it
        landed.
@@ -88,9 +88,8 @@ Failing tests
      - About 1.05 million cells by unit figures: iw_fe 290,328 (stage 1
        145,071 and each stage 2 34,392 to 35,845), iw_chest 254,622 (up
        from 218,008 for the twelve-tap frequency interpolation), iw_ddc
-       122,039 (before the first CORDIC iteration lost its adders), iw_sync
-       193,247, iw_fft 136,000, iw_eq 43,301 and iw_csr 11,917
-       (``make synth-unit``). An earlier iw_ddc figure of 210,487 cells is
+       119,897, iw_sync 193,247, iw_fft 136,000, iw_eq 43,301 and iw_csr
+       11,917 (``make synth-unit``). An earlier iw_ddc figure of 210,487 cells is
        not reproduced: the DDC RTL that was current when it was recorded
        gives 131,978 cells mapped at the slow corner and 131,513 at the
        typical corner, and in both the modules add up to the unit with 234
