@@ -81,16 +81,18 @@ Failing tests
        plan and report a configuration error. The outer two ranges are
        refused because the carrier's mirror would pass the DDC halfbands.
    * - Setup timing at 76.8 MHz
-     - iw_fe misses by 1.252 ns over 128 of 9,138 endpoints
-       (``make synth-unit SYN_UNIT=fe``, slow corner before placement, was
-       -3.08 ns over 478). This is the second attempt at iw_fe's clock. Its
-       planners (+7.54 ns) and stage-2 sections (+3.48 ns) meet. Every
-       failing endpoint is in stage 1: the look-ahead loops (118 endpoints,
-       from base_q through one carry-save tree, a 50-bit add and the range
-       check back to base_q), one feed-forward sum (9) and one bandpass
-       loop (1). The same loop RTL mapped 0.7 ns worse in another run, and
-       the flow maps against the typical library while the check is at the
-       slow corner. iw_sync misses by 0.565 ns over 47 of 9,890 endpoints
+     - iw_fe as a whole has not been timed since its look-ahead loops were
+       redesigned: ``make synth-unit SYN_UNIT=fe`` was started on that RTL
+       and had not finished when this landed. The last whole-unit run, on
+       the previous loops, missed by 1.252 ns over 128 of 9,138 endpoints,
+       all in stage 1. Stage 1 alone now meets at the slow corner
+       (``make synth-unit SYN_UNIT=fe SYN_TOP=iw_fe_stage1``, 82,696 cells,
+       no failing endpoint of 3,426): look-ahead loops +5.40 ns,
+       feed-forward sums +4.76 ns, bandpass loops +5.26 ns. Stage 2 alone
+       has +6.11 ns on its sections and +2.54 ns from its input ports with
+       their input delay (``SYN_TOP=iw_fe_stage2``, 35,506 cells). In those
+       runs each section is kept as a module, while the whole-unit run
+       flattens stage 1, so the whole-unit figures may differ. iw_sync misses by 0.565 ns over 47 of 9,890 endpoints
        (``make synth-unit SYN_UNIT=sync``, 193,247 cells, run on this
        landing's RTL before the last two changes to the smoothed peak), all
        on the correlator's running sums, where the carrier of the sample
@@ -106,7 +108,9 @@ Failing tests
        landed.
    * - Size
      - About 1.15 million cells by unit figures: iw_fe 290,328 (stage 1
-       145,071 and each stage 2 34,392 to 35,845), iw_chest 254,622 (up
+       145,071 and each stage 2 34,392 to 35,845, before the look-ahead
+       loops were redesigned; stage 1 alone is now 82,696 and stage 2 alone
+       35,506, ``make synth-unit SYN_UNIT=fe SYN_TOP=...``), iw_chest 254,622 (up
        from 218,008 for the twelve-tap frequency interpolation), iw_ddc
        210,487, iw_sync 193,247, iw_fft 136,000, iw_eq 43,301 and iw_csr
        11,917 (``make synth-unit``). The submodules of iw_ddc add up to
