@@ -779,7 +779,7 @@ rules above and the bit-exact transaction model (dv/model/iwmodel/fe.py).
      - 18 accepted centers, worst -64.06 dB; pass
    * - fe-sweep
      - the same with a 1 MHz grid inside every run, outside CI
-     - 133 accepted centers of 149, worst -63.93 dB; pass
+     - 133 accepted centers of 149, worst -63.98 dB; pass
    * - test-fe-model
      - stage-1 outputs, data_o, valid_o and plan_o of four carriers with
        retunes, an error plan and full-scale bursts, clock by clock
