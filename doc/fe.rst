@@ -743,7 +743,7 @@ there from its clock-by-clock equality with the serial section.
 
 At full width the bounds follow from the magnitude of a. With 20-bit words
 the serial section with the largest coefficient (15809) is zero at most 360
-clocks after its input, and the look-ahead section (15182) after 100 clocks.
+clocks after its input, and the look-ahead section (15179) after 100 clocks.
 
 Tests
 ~~~~~
