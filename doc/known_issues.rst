@@ -81,18 +81,21 @@ Failing tests
        plan and report a configuration error. The outer two ranges are
        refused because the carrier's mirror would pass the DDC halfbands.
    * - Setup timing at 76.8 MHz
-     - iw_fe as a whole has not been timed since its look-ahead loops were
-       redesigned: ``make synth-unit SYN_UNIT=fe`` was started on that RTL
-       and had not finished when this landed. The last whole-unit run, on
-       the previous loops, missed by 1.252 ns over 128 of 9,138 endpoints,
-       all in stage 1. Stage 1 alone now meets at the slow corner
-       (``make synth-unit SYN_UNIT=fe SYN_TOP=iw_fe_stage1``, 82,696 cells,
-       no failing endpoint of 3,426): look-ahead loops +5.40 ns,
-       feed-forward sums +4.76 ns, bandpass loops +5.26 ns. Stage 2 alone
-       has +6.11 ns on its sections and +2.54 ns from its input ports with
-       their input delay (``SYN_TOP=iw_fe_stage2``, 35,506 cells). In those
-       runs each section is kept as a module, while the whole-unit run
-       flattens stage 1, so the whole-unit figures may differ. iw_sync misses by 0.565 ns over 47 of 9,890 endpoints
+     - iw_fe meets at the slow corner before placement with 0 of 9,056
+       endpoints failing and +0.939 ns worst (``make synth-unit
+       SYN_UNIT=fe``, after the look-ahead loops were redesigned; the run
+       before missed by 1.252 ns over 128 endpoints, all in stage 1). By
+       group: look-ahead loops +2.16 ns (base, increment and correction
+       registers), look-ahead feed-forward sums +1.60 ns, bandpass loops
+       +0.94 ns, bandpass feed-forward sums +1.80 ns, stage 2 +3.43 ns and
+       planners +7.54 ns. The bandpass loops of stage 1 keep less than the
+       1 ns margin that the look-ahead loops were redesigned for. They hold
+       a 36-bit exact sum with up to seven digits of C. Guard bits as in
+       the look-ahead loops would shorten them, at the cost of a change to
+       the specified bandpass arithmetic and to the model, which was not
+       made. Stage 1 alone as the top (``SYN_TOP=iw_fe_stage1``, each
+       section kept as a module) has +5.40, +4.76 and +5.26 ns on the same
+       groups. iw_sync misses by 0.565 ns over 47 of 9,890 endpoints
        (``make synth-unit SYN_UNIT=sync``, 193,247 cells, run on this
        landing's RTL before the last two changes to the smoothed peak), all
        on the correlator's running sums, where the carrier of the sample
@@ -107,10 +110,9 @@ Failing tests
        on the RTL at the start of this landing and had not finished when it
        landed.
    * - Size
-     - About 1.15 million cells by unit figures: iw_fe 290,328 (stage 1
-       145,071 and each stage 2 34,392 to 35,845, before the look-ahead
-       loops were redesigned; stage 1 alone is now 82,696 and stage 2 alone
-       35,506, ``make synth-unit SYN_UNIT=fe SYN_TOP=...``), iw_chest 254,622 (up
+     - About 1.12 million cells by unit figures: iw_fe 261,122 (stage 1
+       119,928, down from 145,071 before the look-ahead loops were
+       redesigned, and each stage 2 33,639 to 35,251), iw_chest 254,622 (up
        from 218,008 for the twelve-tap frequency interpolation), iw_ddc
        210,487, iw_sync 193,247, iw_fft 136,000, iw_eq 43,301 and iw_csr
        11,917 (``make synth-unit``). The submodules of iw_ddc add up to
