@@ -163,9 +163,9 @@ Features not yet built or not yet run
    * - Unfold proof to depth 24
      - ``make formal-fe-unfold-bmc`` (outside CI) takes 318 to 348 s alone
        and exceeded its 420 s limit under load. On the look-ahead loops
-       with guard bits it reached step 9 of 24 in the limit at a load
-       average of about 30 and fails by time-out. The unbounded
-       ``make formal-fe-unfold`` passes and covers every depth.
+       with guard bits one run reached step 9 of 24 in the limit at a load
+       average of about 30, and a second at about 18 passed in 360 s. The
+       unbounded ``make formal-fe-unfold`` passes and covers every depth.
    * - Bounded proofs
      - The correlator (depth 22), the scheduler (32 at transform length 2
        and 28 at length 4), the chest write side (48), the shared halfband
