@@ -743,7 +743,7 @@ there from its clock-by-clock equality with the serial section.
 
 At full width the bounds follow from the magnitude of a. With 20-bit words
 the serial section with the largest coefficient (15809) is zero at most 360
-clocks after its input, and the look-ahead section (15182) after 100 clocks.
+clocks after its input, and the look-ahead section (15179) after 100 clocks.
 
 Tests
 ~~~~~
@@ -779,7 +779,7 @@ rules above and the bit-exact transaction model (dv/model/iwmodel/fe.py).
      - 18 accepted centers, worst -64.06 dB; pass
    * - fe-sweep
      - the same with a 1 MHz grid inside every run, outside CI
-     - 133 accepted centers of 149, worst -63.93 dB; pass
+     - 133 accepted centers of 149, worst -63.98 dB; pass
    * - test-fe-model
      - stage-1 outputs, data_o, valid_o and plan_o of four carriers with
        retunes, an error plan and full-scale bursts, clock by clock

@@ -95,16 +95,21 @@ Failing tests
        plan and report a configuration error. The outer two ranges are
        refused because the carrier's mirror would pass the DDC halfbands.
    * - Setup timing at 76.8 MHz
-     - iw_fe misses by 1.252 ns over 128 of 9,138 endpoints
-       (``make synth-unit SYN_UNIT=fe``, slow corner before placement, was
-       -3.08 ns over 478). This is the second attempt at iw_fe's clock. Its
-       planners (+7.54 ns) and stage-2 sections (+3.48 ns) meet. Every
-       failing endpoint is in stage 1: the look-ahead loops (118 endpoints,
-       from base_q through one carry-save tree, a 50-bit add and the range
-       check back to base_q), one feed-forward sum (9) and one bandpass
-       loop (1). The same loop RTL mapped 0.7 ns worse in another run. These
-       runs mapped against the typical library, and synthesis now maps
-       against the slow one, where the check is. iw_sync misses by 0.565 ns over 47 of 9,890 endpoints
+     - iw_fe meets at the slow corner before placement with 0 of 9,056
+       endpoints failing and +0.939 ns worst (``make synth-unit
+       SYN_UNIT=fe``, after the look-ahead loops were redesigned; the run
+       before missed by 1.252 ns over 128 endpoints, all in stage 1). By
+       group: look-ahead loops +2.16 ns (base, increment and correction
+       registers), look-ahead feed-forward sums +1.60 ns, bandpass loops
+       +0.94 ns, bandpass feed-forward sums +1.80 ns, stage 2 +3.43 ns and
+       planners +7.54 ns. The bandpass loops of stage 1 keep less than the
+       1 ns margin that the look-ahead loops were redesigned for. They hold
+       a 36-bit exact sum with up to seven digits of C. Guard bits as in
+       the look-ahead loops would shorten them, at the cost of a change to
+       the specified bandpass arithmetic and to the model, which was not
+       made. Stage 1 alone as the top (``SYN_TOP=iw_fe_stage1``, each
+       section kept as a module) has +5.40, +4.76 and +5.26 ns on the same
+       groups. iw_sync misses by 0.565 ns over 47 of 9,890 endpoints
        (``make synth-unit SYN_UNIT=sync``, 193,247 cells, run on this
        landing's RTL before the last two changes to the smoothed peak), all
        on the correlator's running sums, where the carrier of the sample
@@ -119,8 +124,9 @@ Failing tests
        on the RTL at the start of this landing and had not finished when it
        landed.
    * - Size
-     - About 1.05 million cells by unit figures: iw_fe 290,328 (stage 1
-       145,071 and each stage 2 34,392 to 35,845), iw_chest 254,622 (up
+     - About 1.12 million cells by unit figures: iw_fe 261,122 (stage 1
+       119,928, down from 145,071 before the look-ahead loops were
+       redesigned, and each stage 2 33,639 to 35,251), iw_chest 254,622 (up
        from 218,008 for the twelve-tap frequency interpolation), iw_ddc
        119,897, iw_sync 193,247, iw_fft 136,000, iw_eq 43,301 and iw_csr
        11,917 (``make synth-unit``). An earlier iw_ddc figure of 210,487 cells is
@@ -184,7 +190,10 @@ Features not yet built or not yet run
        an RE. It took 281 s of the 420 s limit on a heavily loaded host.
    * - Unfold proof to depth 24
      - ``make formal-fe-unfold-bmc`` (outside CI) takes 318 to 348 s alone
-       and exceeded its 420 s limit under load.
+       and exceeded its 420 s limit under load. On the look-ahead loops
+       with guard bits one run reached step 9 of 24 in the limit at a load
+       average of about 30, and a second at about 18 passed in 360 s. The
+       unbounded ``make formal-fe-unfold`` passes and covers every depth.
    * - Bounded proofs
      - The correlator (depth 22), the scheduler (32 at transform length 2
        and 28 at length 4), the chest write side (48), the shared halfband
