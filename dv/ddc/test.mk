@@ -15,3 +15,11 @@ $(DDC_SIM): $(IW_ROOT)/dv/ddc/tb_ddc.sv $(wildcard $(IW_ROOT)/rtl/ddc/*.sv) $(IW
 
 test-ddc: $(DDC_SIM) pyenv
 	$(PY) $(IW_ROOT)/dv/ddc/test_ddc.py --sim $(DDC_SIM) --work $(DDC_BUILD)/run --seed $(DDC_SEED)
+
+# mutant M41 against the unmutated second halfband
+FORMAL_JOBS += equiv-ddc-m41
+
+.PHONY: equiv-ddc-m41
+equiv-ddc-m41: pyenv
+	$(PY) $(IW_ROOT)/dv/chest/equiv/mutant_equiv.py --row M41 --eqy $(IW_ROOT)/dv/ddc/equiv/m41.eqy \
+	  --work $(BUILD)/equiv/M41

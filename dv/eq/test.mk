@@ -23,3 +23,11 @@ test-eq: $(EQ_BUILD)/obj/Vtb_eq
 	  > run.log 2>&1; rc=$$?; grep -E '^(RESULT|MEASURED)|Error|ERROR' run.log | head -50; \
 	  test $$rc -eq 0 && grep -q '^RESULT eq-testbench PASS' run.log
 	$(PY) $(IW_ROOT)/dv/eq/eq_check.py check --build $(EQ_BUILD)
+
+# mutant M34 against the unmutated output buffer
+FORMAL_JOBS += equiv-eq-m34
+
+.PHONY: equiv-eq-m34
+equiv-eq-m34: pyenv
+	$(PY) $(IW_ROOT)/dv/chest/equiv/mutant_equiv.py --row M34 --eqy $(IW_ROOT)/dv/eq/equiv/m34.eqy \
+	  --work $(BUILD)/equiv/M34

@@ -72,3 +72,11 @@ FORMAL_JOBS += equiv-sync-m16
 equiv-sync-m16: pyenv
 	$(PY) $(IW_ROOT)/dv/chest/equiv/mutant_equiv.py --row M16 --eqy $(IW_ROOT)/dv/sync/equiv/m16.eqy \
 	  --work $(BUILD)/equiv/M16 --timeout 2400
+
+# mutant M42 against the unmutated correlator
+FORMAL_JOBS += equiv-sync-m42
+
+.PHONY: equiv-sync-m42
+equiv-sync-m42: pyenv
+	$(PY) $(IW_ROOT)/dv/chest/equiv/mutant_equiv.py --row M42 --eqy $(IW_ROOT)/dv/sync/equiv/m42.eqy \
+	  --work $(BUILD)/equiv/M42
