@@ -52,7 +52,7 @@ test: pyenv
 # longest equivalence runs take several cores for more than the limit and run on their own
 FORMAL_PARALLEL ?= $(shell nproc)
 FORMAL_LIMIT ?= 480
-FORMAL_OUTSIDE_CI := equiv-chest-m11 equiv-sync-m16
+FORMAL_OUTSIDE_CI := equiv-chest-m11 equiv-sync-m16 equiv-ddc-m41
 
 formal: pyenv
 	$(PY) $(IW_ROOT)/scripts/run_tests.py --known $(IW_ROOT)/doc/known_issues.rst \

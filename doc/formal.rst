@@ -494,13 +494,19 @@ reserved at once in both. The properties are the following.
 Equivalence of surviving mutants
 --------------------------------
 
-Three rows of the mutant table survive their tests because the fault cannot
-be observed. Each is shown equivalent to the unmutated RTL by eqy with the
-mutated register left unmatched, so that the partition reaches the outputs,
-and with the abc pdr engine from one zero initial state shared by both
-designs. Each setup was checked against a control change that must fail.
-``make formal`` runs equiv-fe-m27. The other two take several cores for longer
-than the time limit and run on their own (see Results).
+Six rows of the mutant table survive their tests because the fault cannot
+be observed. Each is shown equivalent to the unmutated RTL by eqy. For a
+register fault (M11, M16, M27) the mutated register is left unmatched, so
+that the partition reaches the outputs, and the abc pdr engine runs from one
+zero initial state shared by both designs. For a fault in a constant or in
+arithmetic that wraps (M34, M41, M42) every register is matched and the sat
+strategy proves each partition, with the RAM wrappers left black boxes on
+both sides where the unit has them. Each setup was checked against a control
+change that must fail (for M34, a step of one in place of two).
+``make formal`` runs equiv-fe-m27, equiv-eq-m34 and equiv-sync-m42. The
+other three take several cores for longer than the time limit and run on
+their own (see Results). equiv-ddc-m41 has one partition for each of the
+second halfband's 8,776 matched signals.
 
 .. list-table::
    :header-rows: 1
@@ -517,6 +523,15 @@ than the time limit and run on their own (see Results).
    * - ``make equiv-fe-m27``
      - M27, stage-2 choice applied to an invalid or failed first step
      - iw_fe_planner
+   * - ``make equiv-eq-m34``
+     - M34, output queue pointer stepped back by two on two bits
+     - iw_eq_buffer
+   * - ``make equiv-ddc-m41``
+     - M41, odd carrier two behind the even one on two bits
+     - iw_ddc_hb2
+   * - ``make equiv-sync-m42``
+     - M42, saturation bound cast to fifteen bits
+     - iw_sync_corr
 
 Simulation counterparts
 -----------------------
