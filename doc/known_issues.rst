@@ -16,50 +16,63 @@ Failing tests
    * - Test
      - Reason
    * - ``make synth`` fails
-     - Outside CI. It now builds the design bottom up and times the whole
-       netlist, setup at the slow corner and hold at the fast corner. It
-       has not run to its end on this landing, because the unit syntheses
-       waited behind other synthesis runs on the shared build machine and
-       iw_fe alone takes over an hour. iw_ddc_hb2's delay lines are now packed
-       vectors that synthesis keeps as shift registers, and the memory check
-       passes on the netlist of ``make synth-unit SYN_UNIT=ddc``.
+     - Outside CI. The whole netlist (1,041,352 cells, 59,991 flops and 34
+       macros, every unit synthesized from this landing's RTL) is timed
+       before placement with an ideal clock. Setup at the slow corner fails
+       at one endpoint, pslverr_o from penable_i at -0.623 ns: the APB
+       error response passes a NAND3 and a minimum-size NOR2B that drives
+       the output port, inside the 4.95 ns that the two port delays leave.
+       Driving pslverr_o from a flop, which APB4 allows because the
+       response is sampled only in the last cycle of an access, would remove
+       the path; it was not built. Every other endpoint meets, the worst
+       inside a unit being iw_chest's turn-back multiply (+0.400 ns) and
+       the worst between two units +4.3 ns. Hold at the fast corner fails at
+       1,792 endpoints: SRAM data and enable inputs driven straight from
+       flops (down to -0.373 ns against the macros' 0.38 ns hold time) and
+       top outputs against the 0.30 ns minimum output delay (-0.270 ns).
+       All but the pslverr_o endpoint have the setup slack that the layout
+       flow's hold repair needs, and no hold buffer is placed before
+       placement.
    * - ``make synth-unit`` fails
-     - Outside CI. Hold at the fast corner is checked before placement
-       with an ideal clock, and both tops run on this landing fail it at
-       outputs driven straight from flops (-0.270 ns against the 0.30 ns
-       minimum output delay) and at SRAM inputs driven straight from flops
-       (-0.280 ns): 40 endpoints of iw_fe_ap_lookahead (``Coef 15181``)
-       and 275 of iw_sync_corr. Every one of them has the setup slack that
-       the flow's hold repair needs, and none was found without it. Setup
-       passes on both tops.
+     - Outside CI. Each unit meets setup at the slow corner, but fails hold
+       at the fast corner before placement at its SRAM inputs and at its
+       output ports for the reason given under ``make synth``.
+   * - ``make gate-fft`` fails
+     - Outside CI. On this landing's iw_fft netlist, 13 bins of carrier 2
+       from clock 4,178 on, one every 64 clocks, leave the netlist with
+       unknown bits where the RTL gives values. The same check passed on a
+       netlist of the same iw_fft RTL synthesized earlier in this landing,
+       before Kogge-Stone was named in the configuration, with a stimulus
+       that compared carriers 1 and 3. The unknown bits have not been traced
+       to a register, so it is not known whether they are a pessimism of the
+       gate simulation or an uninitialized state that reaches the output.
    * - ``make test-top-random-more`` fails
-     - Outside CI. Seven of the 21 seeds miss. In seeds 19, 53, 59, 94 and
-       96 each miss is a noiseless two-ray carrier with set 1 in a seed with
-       aligned starts, and its only data symbols above -38 dB are D0 and D1
-       of the first frame after an acquisition (-26.41 to -28.01 dB), for
-       the reason given under ``make test-top-random``. Without those two
-       symbols every such carrier reaches -40.47 to -45.08 dB. Carrier 0 of
-       seed 59 is restarted in frame 1, and after it acquires frame 2 its
-       D0 reaches -33.75 dB. Seeds 151 and 170 miss the margin on carrier 2,
-       noiseless with a clock offset on a flat channel
-       (7.91 ppm with set 3, and 11.21 ppm with set 2): -41.50 and
-       -41.97 dB against the double-precision receiver's -42.03 and
-       -42.51 dB. The design's own error is the difference, -51.0 and
-       -51.3 dB, within the -42 dB that the noise budget allocates to the
-       stages (Noise budget, Total). The receiver on the front-end models
-       gives the same reference within 0.1 dB, so the front end does not
-       explain it. The margin is given for 30 dB SNR, where such an error
-       adds 0.03 dB, and the random cases apply it unchanged to noiseless
-       carriers with a clock offset.
+     - Outside CI. 19 of the 21 seeds pass. Seeds 151 and 170 miss the
+       0.3 dB margin on carrier 2, noiseless with a clock offset on a flat
+       channel (7.91 ppm with set 3, and 11.21 ppm with set 2): -41.51 and
+       -41.96 dB against the double-precision receiver's -42.04 and
+       -42.51 dB. The design's own error is the difference, about -51 dB,
+       within the -42 dB that the noise budget allocates to the stages
+       (Noise budget, Total). The margin is given for 30 dB SNR, where such
+       an error adds 0.03 dB, and the random cases apply it unchanged to
+       noiseless carriers with a clock offset.
    * - ``make test-top-sco-sets`` fails
      - At ±50 ppm interpolation sets 0, 2 and 3 miss the 1 dB margin over
        the receiver with exact timing (synchronization chapter, Sampling
-       clock offset). Set 0 is 1.61 and 1.71 dB above it, set 2 1.19 and
-       1.07 dB and set 3 1.61 and 1.50 dB (+50 and -50 ppm). The
+       clock offset). Set 0 is 1.62 and 1.71 dB above it, set 2 1.21 and
+       1.08 dB and set 3 1.62 and 1.51 dB (+50 and -50 ppm). The
        double-precision receiver is within 0.02 dB of the design in every
        case, so the loss comes from the rows and not from their
        implementation. It follows the noise gains of the sets, because the
        intercarrier interference on the pilots passes the rows like noise.
+
+Missed targets
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
    * - Target
      - Best figure and reason
    * - Every data symbol at -38 dB without noise, on the two-ray channel
@@ -94,50 +107,31 @@ Failing tests
        85.575-87.7125, 104.2875-106.425 and 123.975-126.1125 MHz) have no
        plan and report a configuration error. The outer two ranges are
        refused because the carrier's mirror would pass the DDC halfbands.
-   * - Setup timing at 76.8 MHz
-     - iw_fe meets at the slow corner before placement with 0 of 9,056
-       endpoints failing and +0.939 ns worst (``make synth-unit
-       SYN_UNIT=fe``, after the look-ahead loops were redesigned; the run
-       before missed by 1.252 ns over 128 endpoints, all in stage 1). By
-       group: look-ahead loops +2.16 ns (base, increment and correction
-       registers), look-ahead feed-forward sums +1.60 ns, bandpass loops
-       +0.94 ns, bandpass feed-forward sums +1.80 ns, stage 2 +3.43 ns and
-       planners +7.54 ns. The bandpass loops of stage 1 keep less than the
-       1 ns margin that the look-ahead loops were redesigned for. They hold
-       a 36-bit exact sum with up to seven digits of C. Guard bits as in
-       the look-ahead loops would shorten them, at the cost of a change to
-       the specified bandpass arithmetic and to the model, which was not
-       made. Stage 1 alone as the top (``SYN_TOP=iw_fe_stage1``, each
-       section kept as a module) has +5.40, +4.76 and +5.26 ns on the same
-       groups. iw_sync misses by 0.565 ns over 47 of 9,890 endpoints
-       (``make synth-unit SYN_UNIT=sync``, 193,247 cells, run on this
-       landing's RTL before the last two changes to the smoothed peak), all
-       on the correlator's running sums, where the carrier of the sample
-       selects the accumulator ahead of the add. That path did not change
-       in this landing and had +0.81 ns before, so the miss comes from how
-       the flow mapped it this time. Reading the accumulator of the next
-       sample's carrier one stage earlier, which is safe because samples of
-       one carrier are at least four clocks apart, would take the select out
-       of the path; it was not built in this landing. The other units meet
-       unit by unit: iw_chest +0.81 ns, iw_ddc +5.04 ns (mapped at the slow
-       corner), iw_eq +1.37 ns, iw_csr +1.75 ns and iw_fft +1.25 ns (``make synth-unit``). ``make synth`` of the full design was started
-       on the RTL at the start of this landing and had not finished when it
-       landed.
+   * - Setup margin of the stage-1 bandpass loops
+     - Every unit meets setup at the slow corner before placement
+       (``make synth-unit``, mapped at the slow corner with Kogge-Stone
+       carries): iw_fe +0.939 ns, iw_ddc +5.044 ns, iw_sync +0.549 ns,
+       iw_fft +0.639 ns, iw_chest +0.400 ns, iw_eq +1.334 ns and iw_csr
+       +1.401 ns. In iw_fe the look-ahead loops have +2.16 ns and their
+       feed-forward sums +1.60 ns, but the bandpass loops of stage 1 have
+       +0.94 ns, 0.06 ns short of the 1 ns margin that the look-ahead loops
+       were redesigned for. They hold a 36-bit exact sum with up to seven
+       digits of C. Guard bits as in the look-ahead loops would shorten
+       them, at the cost of a change to the specified bandpass arithmetic
+       and to the model, which was not made. This is the third attempt at
+       iw_fe's clock, and the clock itself is met.
    * - Size
-     - About 1.12 million cells by unit figures: iw_fe 261,122 (stage 1
-       119,928, down from 145,071 before the look-ahead loops were
-       redesigned, and each stage 2 33,639 to 35,251), iw_chest 254,622 (up
-       from 218,008 for the twelve-tap frequency interpolation), iw_ddc
-       119,897, iw_sync 193,247, iw_fft 136,000, iw_eq 43,301 and iw_csr
-       11,917 (``make synth-unit``). An earlier iw_ddc figure of 210,487 cells is
-       not reproduced: the DDC RTL that was current when it was recorded
-       gives 131,978 cells mapped at the slow corner and 131,513 at the
-       typical corner, and in both the modules add up to the unit with 234
-       cells of its own. The ``make pnr-floorplan`` figures of its modules
-       (146,746 in all) exceed their share of the unit by about one cell
-       for each flop without a reset (16,561 in the unit), which fits the
-       floorplan's repair giving each tied reset pin its own tie cell. No
-       floorplan was run to confirm this.
+     - 1,041,352 cells, 59,991 flops and 34 SRAM macros in ``make synth``:
+       iw_chest 275,936, iw_fe 261,122 (stage 1 119,928, down from 145,071
+       before the look-ahead loops were redesigned), iw_sync 196,597, iw_fft
+       131,750, iw_ddc 119,897, iw_eq 43,533 and iw_csr 12,509. An earlier
+       iw_ddc figure of 210,487 cells is not reproduced: the DDC RTL that
+       was current when it was recorded gives 131,978 cells, and its modules
+       add up to the unit. The ``make pnr-floorplan`` figures of its modules
+       (146,746 in all) exceed their share of the unit by about one cell for
+       each flop without a reset, which fits the floorplan's repair giving
+       each tied reset pin its own tie cell. No floorplan was run to confirm
+       this.
 
 Features not yet built or not yet run
 -------------------------------------
@@ -149,36 +143,34 @@ Features not yet built or not yet run
    * - Item
      - Reason
    * - ``make pnr`` for every unit
-     - iw_csr is laid out (``make pnr-report PNR_UNIT=csr`` passes, from
-       the configuration of the previous landing with a minimum input delay
-       of 0.50 ns). Layouts of iw_eq and iw_fft were started in this landing
-       and had not finished when it landed. iw_fe, iw_ddc, iw_sync and
-       iw_chest are estimated at 8 to 35 hours each on the build machine
-       (syn/README.rst), and ``make pnr-floorplan`` with ``PNR_TOP`` checks
-       their submodules as reduced-size tops through synthesis and
-       floorplan only. The smallest top holding iw_chest_engine's logic has
-       140,299 cells.
+     - Only iw_csr was laid out on this landing, from a copy of the RTL and
+       configuration at the start of the landing (``make pnr PNR_UNIT=csr``).
+       One layout runs at a time on the build machine beside the other
+       builds, and the layouts of iw_eq (3.4 to 6.6 hours) and iw_fft (4.9
+       to 10 hours) did not fit after it. iw_fe, iw_ddc, iw_sync and
+       iw_chest are estimated at 8 to 35 hours each to detailed route
+       (syn/README.rst), and placement, clock tree and global route of them
+       at about 1 hour per 60,000 cells, so none of them, and none of their
+       timing-critical submodules as a reduced-size top (2 to 7 hours each),
+       was run on this landing. ``make pnr-floorplan`` with ``PNR_TOP``
+       checked their submodules as reduced-size tops through synthesis and
+       floorplan on an earlier landing.
    * - Gate-level one-carrier test of the full netlist
      - ``make gate-top-one-carrier`` exists but has not run. Measured on
        iw_eq and scaled to the full design, the Verilator build needs about
        36 GB and 12 hours and the Icarus run about 46 hours, beyond the
-       build machine. ``make gate-x-top`` has not run, because the full
-       netlist of ``make synth`` did not exist in time; it is estimated at
-       7.3 to 8.9 GB and 6 minutes. The tags on tuser are checked there
-       only while tvalid is high, and no transfer happens in the check, so
+       build machine. The tags on tuser are checked by ``make gate-x-top``
+       only while tvalid is high, and no transfer happens in that check, so
        at the top they are not checked in practice.
    * - Gate-level checks of the unit netlists
-     - On this landing's netlists of iw_eq and iw_fft, the reset check from
-       unknown state (``make gate-x-eq``, ``make gate-x-fft``) and a short
-       case compared with the RTL clock by clock (``make gate-eq``,
-       ``make gate-fft``) pass, the latter with the tags on tuser compared
-       on 3,840 transfers. ``make gate-x-fe``, ``make gate-x-ddc``,
-       ``make gate-x-sync``, ``make gate-x-chest`` and ``make gate-x-csr``
-       have not run on this landing, because no finished synthesis of its
-       RTL existed for those units on the build machine. iw_csr, iw_eq and iw_fe passed the reset check
-       on netlists of an earlier landing. Only iw_eq and iw_fft are compared
-       with the RTL at gate level, each on one short case, and neither case
-       has a restart while a symbol is in flight.
+     - On this landing's netlists the reset check from unknown state passes
+       for every unit (``make gate-x-fe``, ``gate-x-ddc``, ``gate-x-sync``,
+       ``gate-x-fft``, ``gate-x-chest``, ``gate-x-eq``, ``gate-x-csr``), and
+       ``make gate-eq`` compares the iw_eq netlist with its RTL clock by
+       clock on one short case, with the tags on tuser compared on real
+       transfers. ``make gate-fft`` fails, as listed above. Only iw_eq and
+       iw_fft are compared with the RTL at gate level, each on one short
+       case, and neither case has a restart while a symbol is in flight.
    * - Reduced isolation proofs
      - The whole iw_ddc (BMC 40) and iw_chest_meas (BMC 24) are proved at
        reduced size and to a bound only (``make formal``). The measurement
@@ -201,22 +193,14 @@ Features not yet built or not yet run
        are proved to a bound only. One unbounded attempt each for the write
        side, the halfband, the scheduler and the correlator was stopped at
        420 s.
-   * - Equivalence runs M11 and M16 outside CI
-     - ``make equiv-chest-m11`` (684 partitions, 327 s) and
-       ``make equiv-sync-m16`` (1,476 partitions, 696 s) need several cores
-       for longer than the formal time limit, so they run on their own.
-       Both passed on the RTL before this landing's change of the chest
-       frequency interpolation, and M11 was not run again after it. M16
-       passed again on the current iw_sync RTL (1,476 partitions, 1,379 s
-       at a load average of about 33).
-
-Weaknesses found and left
--------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
+   * - Equivalence runs M11, M16 and M41 outside CI
+     - ``make equiv-chest-m11`` (805 partitions, 629 s on this landing's
+       RTL), ``make equiv-sync-m16`` (1,476 partitions, 1,379 s) and
+       ``make equiv-ddc-m41`` need several cores for longer than the formal
+       time limit, so they run on their own. M11 and M16 pass on this
+       landing's RTL. The M41 run had proved a quarter of its 8,776
+       partitions and none had failed when this landed, so M41 is one of the
+       two waived rows of the mutant table.
    * - Item
      - Reason
    * - First data symbol after a late detection
@@ -247,8 +231,9 @@ Weaknesses found and left
        80 samples after the window start. The channel estimator turns them
        to the placement that R measured (channel estimator chapter, Windows
        placed before R's correction), which ``make test-chest-early`` checks
-       at leads of 15 and 68 samples and a lag of 22. No top-level case
-       places a detection that early. A lead of more than 104 samples lets the
+       at leads of 15 and 68 samples and a lag of 22, and
+       ``make test-top-first-symbols`` at the top level with the first S
+       sent up to 60 samples early. A lead of more than 104 samples lets the
        previous symbol reach into the window through an echo of 24 samples,
        which no turn undoes.
    * - Transform drop behind eight symbols in flight
