@@ -198,9 +198,10 @@ Features not yet built or not yet run
        RTL), ``make equiv-sync-m16`` (1,476 partitions, 1,379 s) and
        ``make equiv-ddc-m41`` need several cores for longer than the formal
        time limit, so they run on their own. M11 and M16 pass on this
-       landing's RTL. The M41 run had proved a quarter of its 8,776
-       partitions and none had failed when this landed, so M41 is one of the
-       two waived rows of the mutant table.
+       landing's RTL. The M41 run proved 272 of its 8,776
+       partitions in 18 minutes, none failed, and it was stopped to free the
+       build machine, so M41 is one of the two waived rows of the mutant
+       table.
    * - Item
      - Reason
    * - First data symbol after a late detection
