@@ -144,11 +144,13 @@ Features and tests
    * - Concurrent SVA forms of the proofs
      - ``make test-formal-sva``
      - every proof harness at full size under random inputs
-   * - Gate-level reset
-     - ``make gate-x-csr``, ``make gate-x-eq``, ``make gate-x-fe``,
-       ``make gate-x-top`` (outside CI)
+   * - Gate level
+     - ``make gate-x-fe``, ``gate-x-ddc``, ``gate-x-sync``, ``gate-x-fft``,
+       ``gate-x-chest``, ``gate-x-eq``, ``gate-x-csr``, ``gate-x-top``,
+       ``make gate-eq``, ``make gate-fft`` (outside CI)
      - a netlist started from unknown state leaves reset with every control
-       output known
+       output known; the iw_eq and iw_fft netlists against their RTL on a
+       short case, clock by clock, with the tags on real transfers
 
 Random seeds
 ------------
@@ -337,4 +339,8 @@ Coverage and mutants
 ``make coverage`` measures line and branch coverage of rtl/ over the top
 cases listed in dv/coverage/README.rst against 90 %. ``make mutants`` applies
 the one-line faults of dv/mutants/mutants.tsv, each to a copy of the tree, and
-runs the test named in its row, which must fail.
+runs the test named in its row, which must fail. The table has at least six
+rows per unit. The rows drawn last were limited to the logic changed since
+the first draw: the first-symbol turn (iw_chest_jobs), the tracked offset
+(iw_chest_meas), the look-ahead loops (iw_fe_guard_mul, iw_fe_ap_lookahead),
+the correlator (iw_sync_corr) and the DDC filters.
