@@ -26,7 +26,7 @@ Failing tests
        response is sampled only in the last cycle of an access, would remove
        the path; it was not built. Every other endpoint meets, the worst
        inside a unit being iw_chest's turn-back multiply (+0.400 ns) and
-       the worst between two units +4.3 ns. Hold at the fast corner fails at
+       the worst between two units +4.409 ns (iw_eq to iw_csr). Hold at the fast corner fails at
        1,792 endpoints: SRAM data and enable inputs driven straight from
        flops (down to -0.373 ns against the macros' 0.38 ns hold time) and
        top outputs against the 0.30 ns minimum output delay (-0.270 ns).
