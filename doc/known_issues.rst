@@ -159,9 +159,10 @@ Features not yet built or not yet run
      - ``make gate-top-one-carrier`` exists but has not run. Measured on
        iw_eq and scaled to the full design, the Verilator build needs about
        36 GB and 12 hours and the Icarus run about 46 hours, beyond the
-       build machine. The tags on tuser are checked by ``make gate-x-top``
-       only while tvalid is high, and no transfer happens in that check, so
-       at the top they are not checked in practice.
+       build machine. ``make gate-x-top`` passes on the netlist of
+       ``make synth``, but it checks the tags on tuser only while tvalid is
+       high, and no transfer happens in that check, so at the top they are
+       not checked in practice.
    * - Gate-level checks of the unit netlists
      - On this landing's netlists the reset check from unknown state passes
        for every unit (``make gate-x-fe``, ``gate-x-ddc``, ``gate-x-sync``,
