@@ -285,7 +285,7 @@ Features not yet built or not yet run
      - The checker allows up to 11 slips per acquisition. On the two-ray
        channel R measures the channel's delay and 5 to 14 slips follow.
    * - Reliability
-     - It is built from the logarithms of |H|^2 and the noise variance
+     - It is built from the logarithms of the squared channel magnitude and the noise variance
        separately, so it is monotonic in each and within 1.67 steps of the
        ideal function of their ratio, not strictly a function of the ratio.
    * - iw_sync timing margin
