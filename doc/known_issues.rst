@@ -172,6 +172,22 @@ Features not yet built or not yet run
        transfers. ``make gate-fft`` fails, as listed above. Only iw_eq and
        iw_fft are compared with the RTL at gate level, each on one short
        case, and neither case has a restart while a symbol is in flight.
+   * - Unit coverage under 90 %
+     - ``make coverage`` measures the top-level cases only. The whole RTL is
+       at 94.6 % of lines and 94.8 % of branches, and iw_ddc at 100 %, but
+       iw_fe is at 86.9 % of lines and 83.8 % of branches and iw_fft at
+       88.5 % of branches. The uncovered iw_fe groups are functions that run
+       only at elaboration and that Verilator counts as lines (the digit,
+       weight and mask functions of iw_fe_guard_mul and the bound functions
+       of iw_fe_planner), the clear of the serial section (stage 1 is shared
+       and never cleared), the planner's disabled and failed second step,
+       and the saturation of the stage outputs, which the top-level levels
+       never reach. The uncovered iw_fft branches are the butterfly's
+       saturation and the scheduler's drop and release paths after a drop,
+       which the specified load never reaches. ``make test-fe-planner``,
+       ``make test-fe-sections`` and ``make test-fft-drop`` exercise these
+       paths in the unit tests, which the coverage run does not include. No
+       exclusion was added for them.
    * - Reduced isolation proofs
      - The whole iw_ddc (BMC 40) and iw_chest_meas (BMC 24) are proved at
        reduced size and to a bound only (``make formal``). The measurement
