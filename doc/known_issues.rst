@@ -184,10 +184,11 @@ Features not yet built or not yet run
        and the saturation of the stage outputs, which the top-level levels
        never reach. The uncovered iw_fft branches are the butterfly's
        saturation and the scheduler's drop and release paths after a drop,
-       which the specified load never reaches. ``make test-fe-planner``,
-       ``make test-fe-sections`` and ``make test-fft-drop`` exercise these
-       paths in the unit tests, which the coverage run does not include. No
-       exclusion was added for them.
+       which the specified load never reaches. Unit tests aim at some of these paths
+       (``make test-fe-planner`` at the planner's failures, ``make
+       test-fft-drop`` at the drop), but the coverage run does not include
+       the unit tests, and their coverage was not measured. No exclusion was
+       added for these groups.
    * - Reduced isolation proofs
      - The whole iw_ddc (BMC 40) and iw_chest_meas (BMC 24) are proved at
        reduced size and to a bound only (``make formal``). The measurement
