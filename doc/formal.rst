@@ -622,8 +622,11 @@ the list, and the remaining 36 passed in 243 s on a clean clone. The processor t
 job's tools, which is close to the wall time of the job on an idle core.
 After the look-ahead loops took guard bits, the five front-end jobs were run
 again on their own (``make formal-fe-unfold`` and the others), at a load
-average of about 30, and their rows give those runs. ``make formal`` as a
-whole was not run again.
+average of about 30, and their rows give those runs. On the RTL of the
+current landing, with the engine jobs back and the equivalence runs of M34
+and M42 added, ``make formal`` passed all 40 jobs of its list in 264 s of
+wall time on a clean clone with eight jobs at once. The rows below were not
+all measured again in that run.
 
 .. list-table::
    :header-rows: 1
