@@ -805,7 +805,10 @@ correction (DR21) and the stage-1 loop arithmetic (DR22). One reviewer read
 only the requirements and the changed plan, and worked cases through it with a
 numerical model of its own. The reviewer's model assumed a section form and
 coefficients of its own choosing, so its figures are not those of the design.
-Each finding was then checked against the specification and the RTL.
+Each finding was then checked against the specification, and against the RTL
+of the placement and the window correction (iw_chest_meas, iw_chest_jobs) and
+of the failed-search restart. The look-ahead findings were checked against
+the front-end chapter and the proofs, not against the RTL line by line.
 
 .. list-table::
    :header-rows: 1
