@@ -182,6 +182,206 @@ There is no other reset domain. A carrier restart (enable, disable, retune,
 loss of lock) is a logical flush of one carrier, described under the
 registers and the units.
 
+Carrier sample timing
+---------------------
+
+Clock k is the k-th rising edge of clk_i at which the internal reset is
+released, counted from k = 0, which is the third rising edge after rst_ni
+rises. The ADC sample taken from lane l in clock k has the ADC index
+n = 4 k + l, and x[n] is its value. Samples before x[0] count as zero.
+
+The front end and the DDC decimate every carrier by 16 to a complex stream
+at 19.2 Msps. Sample j of carrier c is formed in clock 4 j + c, the DDC slot
+of the carrier, and it is the output of the carrier's filter chain at ADC
+index
+
+.. code-block:: text
+
+   N_c(j) = 16 j + 4 c - 248
+
+so it depends on x[n] for n <= N_c(j) only. In the terms of the front-end
+and DDC chapters, stage-1 output U[m] is taken at ADC index 2 m and stage-2
+output z[r] at 4 r. z[r] enters the DDC in clock r + 27, and the HB2 output
+of that DDC input clock leaves in slot c 35 clocks later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Carrier c
+     - Clock of sample j
+     - ADC index N_c(j)
+     - Decimation phase N_c(j) mod 16
+   * - 0
+     - 4 j
+     - 16 j - 248
+     - 8
+   * - 1
+     - 4 j + 1
+     - 16 j - 244
+     - 12
+   * - 2
+     - 4 j + 2
+     - 16 j - 240
+     - 0
+   * - 3
+     - 4 j + 3
+     - 16 j - 236
+     - 4
+
+The decimation phase is set by reset alone. Every stage plan has the same
+latency, and the sign sequences of the bandpass stages and the DDC slot
+counter count clocks from reset, so the phase depends neither on the plan
+nor on the center frequency, nor on when the carrier was applied,
+restarted or retuned. A restart (an apply, or a restart request of the
+synchronizer) changes which samples are valid and restarts the NCO, and
+nothing else of the timing.
+
+After a restart of carrier c in clock t (the clock of its restart pulse,
+see Configuration and restart), sample j is valid when 4 j + c >= t + 650,
+as long as the carrier is enabled with a plan and not restarted again. The
+first valid sample is therefore formed 650 to 653 clocks after the restart.
+Stage 2 of the front end starts again from zero state with the stage-1
+samples U[m], m >= 2 (t - 10). The NCO phase register restarts from zero
+and holds nco_word (n - t - 4) mod 2^32 in every clock n >= t + 4, in which
+it turns the DDC input of that clock, z[n - 27], as the DDC chapter
+describes. nco_word is the carrier's NCO_WORD register.
+
+Delay
+~~~~~
+
+The DDC halfbands have linear phase and delay the stream by exactly 196 ADC
+samples (7 HB1 input samples and 21 HB2 input samples). The allpass stages
+of the front end do not have linear phase. Their group delay at a carrier
+frequency f is
+
+.. code-block:: text
+
+   tau(f) = tau1(f) + 2 tau2(g)      ADC samples
+
+where tau1 is the group delay of the plan's stage-1 filter in its input
+samples at f, tau2 that of its stage-2 filter in its input samples at the
+stage-2 input frequency g of the planner (f, f - F1/8 or F1/2 - f), both
+computed from the coefficients C / 2^14 of the front-end chapter without
+quantizers. Its mean over the occupied band f_c +/- 7.2 MHz is tau_mean,
+and the total delay of the chain is D = 196 + tau_mean. Sample j of carrier
+c therefore carries the carrier's complex envelope at ADC index
+N_c(j) - D, to within the spread of tau over the band.
+
+A double-precision receiver places its samples, and so its windows, where
+the design does when it forms sample j at ADC index N_c(j) with the
+chain's own response in double precision: the allpass stages of the plan,
+the NCO phase above and the two halfbands. A receiver with a flat, linear
+front end instead must take sample j at the instant N_c(j) - D, which
+generally lies between ADC samples, and it then differs from the design by
+the spread of tau. The table gives tau for the center frequencies of the
+top-level cases, as printed by ``make test-top-phase``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Center (MHz)
+     - Plan
+     - tau(f_c)
+     - tau_mean
+     - tau over the band
+     - D
+   * - 15.0
+     - LP, LP
+     - 9.75
+     - 9.94
+     - 8.79 to 11.87
+     - 205.94
+   * - 20.0
+     - LP, LP
+     - 11.04
+     - 11.39
+     - 9.37 to 14.91
+     - 207.39
+   * - 30.0
+     - LP, BP
+     - 19.58
+     - 21.48
+     - 17.24 to 35.61
+     - 217.48
+   * - 38.4
+     - LP, BP
+     - 17.28
+     - 17.92
+     - 17.24 to 19.85
+     - 213.92
+   * - 50.0
+     - LP, HP
+     - 16.37
+     - 17.72
+     - 14.31 to 27.74
+     - 213.72
+   * - 60.0
+     - LP, HP
+     - 14.42
+     - 14.96
+     - 14.30 to 17.13
+     - 210.96
+   * - 64.0
+     - BP, LP
+     - 17.93
+     - 18.99
+     - 16.37 to 26.60
+     - 214.99
+   * - 76.8
+     - BP, BP
+     - 20.11
+     - 20.79
+     - 20.11 to 22.27
+     - 216.79
+   * - 80.0
+     - BP, BP
+     - 20.49
+     - 21.29
+     - 20.11 to 25.35
+     - 217.29
+   * - 90.0
+     - BP, HP
+     - 17.73
+     - 18.72
+     - 16.37 to 25.64
+     - 214.72
+   * - 100.0
+     - BP, HP
+     - 16.78
+     - 17.45
+     - 16.37 to 21.09
+     - 213.45
+   * - 103.0
+     - HP, HP
+     - 16.02
+     - 17.20
+     - 14.30 to 25.75
+     - 213.20
+   * - 110.0
+     - HP, BP
+     - 18.65
+     - 19.64
+     - 17.24 to 26.52
+     - 215.64
+   * - 120.0
+     - HP, BP
+     - 17.78
+     - 18.69
+     - 17.24 to 23.83
+     - 214.69
+   * - 130.0
+     - HP, LP
+     - 12.53
+     - 13.16
+     - 10.04 to 19.15
+     - 209.16
+   * - 140.0
+     - HP, LP
+     - 9.50
+     - 9.66
+     - 8.69 to 11.32
+     - 205.66
+
 Registers
 ---------
 
