@@ -191,8 +191,8 @@ rises. The ADC sample taken from lane l in clock k has the ADC index
 n = 4 k + l, and x[n] is its value. Samples before x[0] count as zero.
 
 The front end and the DDC decimate every carrier by 16 to a complex stream
-at 19.2 Msps. Sample j of carrier c is formed in clock 4 j + c, the DDC slot
-of the carrier, and it is the output of the carrier's filter chain at ADC
+at 19.2 Msps. Sample j of carrier c is the DDC output in clock 4 j + c (the
+carrier's slot), and it is the output of the carrier's filter chain at ADC
 index
 
 .. code-block:: text
@@ -237,14 +237,14 @@ synchronizer) changes which samples are valid and restarts the NCO, and
 nothing else of the timing.
 
 After a restart of carrier c in clock t (the clock of its restart pulse,
-see Configuration and restart), sample j is valid when 4 j + c >= t + 650,
-as long as the carrier is enabled with a plan and not restarted again. The
-first valid sample is therefore formed 650 to 653 clocks after the restart.
-Stage 2 of the front end starts again from zero state with the stage-1
-samples U[m], m >= 2 (t - 10). The NCO phase register restarts from zero
-and holds nco_word (n - t - 4) mod 2^32 in every clock n >= t + 4, in which
-it turns the DDC input of that clock, z[n - 27], as the DDC chapter
-describes. nco_word is the carrier's NCO_WORD register.
+see Configuration and restart) that leaves it enabled with a plan, sample j
+is valid when t + 650 <= 4 j + c <= t2, where t2 is the clock of the next
+restart of the carrier. The first valid sample therefore leaves the DDC 650
+to 653 clocks after the restart. Stage 2 of the front end starts again from
+zero state with the stage-1 samples U[m], m >= 2 (t - 10). The NCO phase
+register restarts from zero and holds nco_word (n - t - 4) mod 2^32 in every
+clock n >= t + 4, in which it turns the DDC input of that clock, z[n - 27],
+as the DDC chapter describes. nco_word is the carrier's NCO_WORD register.
 
 Delay
 ~~~~~
@@ -262,7 +262,8 @@ where tau1 is the group delay of the plan's stage-1 filter in its input
 samples at f, tau2 that of its stage-2 filter in its input samples at the
 stage-2 input frequency g of the planner (f, f - F1/8 or F1/2 - f), both
 computed from the coefficients C / 2^14 of the front-end chapter without
-quantizers. Its mean over the occupied band f_c +/- 7.2 MHz is tau_mean,
+quantizers. For a bandpass stage it is the group delay of the translated
+fourth-band filter, because its mixing sequence adds none. Its mean over the occupied band f_c +/- 7.2 MHz is tau_mean,
 and the total delay of the chain is D = 196 + tau_mean. Sample j of carrier
 c therefore carries the carrier's complex envelope at ADC index
 N_c(j) - D, to within the spread of tau over the band.
@@ -274,7 +275,7 @@ the NCO phase above and the two halfbands. A receiver with a flat, linear
 front end instead must take sample j at the instant N_c(j) - D, which
 generally lies between ADC samples, and it then differs from the design by
 the spread of tau. The table gives tau for the center frequencies of the
-top-level cases, as printed by ``make test-top-phase``.
+top-level cases, in ADC samples, as printed by ``make test-top-phase``.
 
 .. list-table::
    :header-rows: 1
