@@ -125,6 +125,12 @@ Features and tests
      - one noiseless carrier per set with a -6 dB echo at the end of the
        set's range (24, 48 and 112 samples, and 24 for set 0), average EVM
        against -38 dB
+   * - Sample instants of the carriers
+     - ``make test-top-phase``
+     - every sample at the synchronizer input against the decimation phase,
+       validity after a restart and NCO phase of the interface chapter, and
+       against the double-precision chain at the stated ADC index, burst
+       delays against 196 + tau(f_c), the chapter's delay table
    * - Carrier spacing
      - ``make test-top-spacing``
      - two noiseless carriers at the least centre spacing of 19.2 MHz, and

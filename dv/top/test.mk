@@ -29,7 +29,7 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat \
   test-top-window-step test-top-late-detection test-top-reacquire test-top-cfg-err-disable \
   test-model-detect test-top-interp-sets test-top-first-symbols test-top-sco-sets \
-  test-top-echo-ends test-top-spacing test-top-random-seed6-sco test-top-fft-drop
+  test-top-echo-ends test-top-spacing test-top-random-seed6-sco test-top-fft-drop test-top-phase
 
 .PHONY: test-top-fft-drop top-sim test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-64-frames \
   test-top-random-stall \
@@ -40,7 +40,7 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-cfg-err test-top-r-back-to-back test-top-fe-corners test-top-residual test-top-set3-flat \
   test-top-window-step test-top-late-detection test-top-reacquire test-top-cfg-err-disable \
   test-model-detect test-top-interp-sets test-top-first-symbols test-top-sco-sets \
-  test-top-echo-ends test-top-spacing test-top-random-seed6-sco
+  test-top-echo-ends test-top-spacing test-top-random-seed6-sco test-top-phase
 
 top-sim: $(TOP_SIM)
 
@@ -199,3 +199,15 @@ test-top-echo-ends: $(TOP_SIM) pyenv
 # two noiseless carriers at the least centre spacing of the DDC chapter
 test-top-spacing: $(TOP_SIM) pyenv
 	$(TOP_RUN) spacing top_spacing stream yes
+
+# sample instants of each carrier's stream against the interface chapter
+PHASE_SIM := $(TOP_BUILD)/phase/obj/Viw_phase_tb
+
+$(PHASE_SIM): $(IW_ROOT)/dv/top/iw_phase_tb.sv $(TOP_RTL_SRC)
+	mkdir -p $(TOP_BUILD)/phase
+	$(VERILATOR) $(TOP_VERILATOR_FLAGS) -f $(IW_ROOT)/rtl/iw_ofdm_rx.f $(IW_ROOT)/dv/top/iw_phase_tb.sv \
+	  --top-module iw_phase_tb -Mdir $(TOP_BUILD)/phase/obj -o Viw_phase_tb > $(TOP_BUILD)/phase/build.log 2>&1 \
+	  || { tail -40 $(TOP_BUILD)/phase/build.log; echo "RESULT test-top-phase FAIL build"; exit 1; }
+
+test-top-phase: $(PHASE_SIM) pyenv
+	$(PY) $(IW_ROOT)/dv/top/phase_check.py --sim $(PHASE_SIM) --work $(TOP_BUILD)/phase/run
