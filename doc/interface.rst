@@ -271,10 +271,11 @@ N_c(j) - D, to within the spread of tau over the band.
 A double-precision receiver places its samples, and so its windows, where
 the design does when it forms sample j at ADC index N_c(j) with the
 chain's own response in double precision: the allpass stages of the plan,
-the NCO phase above and the two halfbands. A receiver with a flat, linear
-front end instead must take sample j at the instant N_c(j) - D, which
-generally lies between ADC samples, and it then differs from the design by
-the spread of tau. The table gives tau for the center frequencies of the
+the NCO phase above and the two halfbands. A receiver with a flat,
+linear-phase front end of its own delay d instead forms sample j at ADC
+instant N_c(j) - D + d, so that the sample holds the envelope at
+N_c(j) - D. The instant generally lies between ADC samples, and such a
+receiver differs from the design by the spread of tau. The table gives tau for the center frequencies of the
 top-level cases, in ADC samples, as printed by ``make test-top-phase``.
 
 .. list-table::
