@@ -226,8 +226,32 @@ follows at least 64 samples that were not eligible, because that is how the
 run before it closed, so the rule binds only after a restart and after an
 abandoned run.
 
-The run also sums the normalized P' of its eligible samples (28 bits signed
-per component) for the fractional offset.
+For the fractional offset the run filters P' as it filters the power. With
+F = 64 P'[first] at the first sample of the run and
+
+.. math::
+
+   F[n] = F[n-1] + P'[n] - (F[n-1] \ggg 6)
+
+per component for every later sample of the run up to the one before the
+closing sample, eligible or not, the value of F at the peak sample is kept
+for the fractional offset. P' is taken at its own shift k, without the
+scaling by 4^(k - k_0). F is held in 24 bits signed and stays within
+plus or minus 2^22, because |P'| < 2^16.
+
+A sum of P' over the whole run would reach into the trailing slope, where P
+pairs the second half of S with the start of R. R is the same in every
+frame, so these products turn the angle by the same amount at every
+detection. The frequency loop starts from zero at a detection and removes
+such an error only over several frames, while the data symbols windowed
+before that carry its intercarrier interference. With such a sum, single
+data symbols of frame 0 of the noiseless two-ray carriers in
+``make test-top-random`` and ``make test-top-random-more`` came to -37.90 to
+-36.54 dB. The peak lies 72 samples after the plateau center, so the filter
+holds mostly plateau samples there. The products with R reach only its last
+8 samples, and the samples more than 136 samples before the peak, where P
+pairs S with the data before it, keep less than e^-2 of its weight. At 3 dB
+SNR the filtered value spreads no more than a sum over the run would.
 
 Hold-off
 ~~~~~~~~
@@ -274,7 +298,7 @@ better on a flat channel (-51.5 dB at 16 and at 24 samples, -52.8 dB at 28,
 Fractional offset
 ~~~~~~~~~~~~~~~~~
 
-The angle theta of the run's sum of P' is taken by a 16-iteration vectoring
+The angle theta of the run's F at the peak is taken by a 16-iteration vectoring
 CORDIC shared by the four carriers. Each iteration takes two clocks, the
 variable shift in the first and the additions in the second, so theta is
 ready 34 clocks after the CORDIC takes a request. Requests of several
