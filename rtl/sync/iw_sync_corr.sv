@@ -383,6 +383,9 @@ module iw_sync_corr
   typedef logic [SmoothW-1:0] smooth_t;
   typedef logic signed [SmoothW:0] smooth_diff_t;
 
+  // |P'| < 2^16, so the filtered correlation stays within 64 (2^16 - 1) + 64
+  localparam run_acc_t FracMax = run_acc_t'(2 ** (NormW + SmoothShift - 1));
+
   smooth_t smooth_q[NumCarriers], peak_value_q[NumCarriers];
   logic run_open_q[NumCarriers];
   logic run_cut_q [NumCarriers];
@@ -390,7 +393,8 @@ module iw_sync_corr
   logic [6:0] quiet_q[NumCarriers];
   logic [RunW-1:0] peak_pos_q[NumCarriers];
   logic [4:0] run_shift_q[NumCarriers];
-  run_acc_t run_re_q[NumCarriers], run_im_q[NumCarriers];
+  run_acc_t frac_re_q[NumCarriers], frac_im_q[NumCarriers];
+  run_acc_t peak_frac_re_q[NumCarriers], peak_frac_im_q[NumCarriers];
   logic s11_live;
   logic s11_armed;
   carrier_t rc;
@@ -409,24 +413,26 @@ module iw_sync_corr
   logic [RunW-1:0] s11_len_q, s11_last_q, s11_peak_pos_q;
   logic [6:0] s11_quiet_q;
   logic [4:0] s11_run_shift_q;
-  run_acc_t s11_run_re_q, s11_run_im_q;
+  run_acc_t s11_frac_re_q, s11_frac_im_q, s11_peak_frac_re_q, s11_peak_frac_im_q;
   smooth_t s11_smooth_q, s11_peak_value_q;
 
   assign early_carrier = s10_q.carrier;
   assign early_cleared = restart_q[early_carrier];
 
   always_ff @(posedge clk_i) begin
-    s11_open_q       <= early_cleared ? 1'b0 : run_open_q[early_carrier];
-    s11_quiet_q      <= early_cleared ? '0 : quiet_q[early_carrier];
-    s11_cut_q        <= run_cut_q[early_carrier];
-    s11_len_q        <= run_len_q[early_carrier];
-    s11_last_q       <= run_last_q[early_carrier];
-    s11_peak_pos_q   <= peak_pos_q[early_carrier];
-    s11_run_shift_q  <= run_shift_q[early_carrier];
-    s11_run_re_q     <= run_re_q[early_carrier];
-    s11_run_im_q     <= run_im_q[early_carrier];
-    s11_smooth_q     <= smooth_q[early_carrier];
-    s11_peak_value_q <= peak_value_q[early_carrier];
+    s11_open_q         <= early_cleared ? 1'b0 : run_open_q[early_carrier];
+    s11_quiet_q        <= early_cleared ? '0 : quiet_q[early_carrier];
+    s11_cut_q          <= run_cut_q[early_carrier];
+    s11_len_q          <= run_len_q[early_carrier];
+    s11_last_q         <= run_last_q[early_carrier];
+    s11_peak_pos_q     <= peak_pos_q[early_carrier];
+    s11_run_shift_q    <= run_shift_q[early_carrier];
+    s11_frac_re_q      <= frac_re_q[early_carrier];
+    s11_frac_im_q      <= frac_im_q[early_carrier];
+    s11_peak_frac_re_q <= peak_frac_re_q[early_carrier];
+    s11_peak_frac_im_q <= peak_frac_im_q[early_carrier];
+    s11_smooth_q       <= smooth_q[early_carrier];
+    s11_peak_value_q   <= peak_value_q[early_carrier];
   end
 
   assign s11_live = s11_q.valid && (s11_q.epoch == epoch_i[s11_q.carrier]) &&
@@ -450,8 +456,6 @@ module iw_sync_corr
         run_len_q[c]  <= '0;
         run_last_q[c] <= '0;
         quiet_q[c]    <= '0;
-        run_re_q[c]   <= '0;
-        run_im_q[c]   <= '0;
         run_shift_q[c] <= '0;
       end
       row_o <= '0;
@@ -468,8 +472,8 @@ module iw_sync_corr
       row_o.carrier <= s11_q.carrier;
       row_o.epoch <= s11_q.epoch;
       row_o.age <= peak_age + RunW'(PeakLag);
-      row_o.acc_re <= s11_run_re_q;
-      row_o.acc_im <= s11_run_im_q;
+      row_o.acc_re <= s11_peak_frac_re_q;
+      row_o.acc_im <= s11_peak_frac_im_q;
       row_o.data <= s11_q.old;
       // quiet samples since the last eligible one, counted from the end of the hold-off
       if (s11_live && s11_armed) begin
@@ -481,12 +485,10 @@ module iw_sync_corr
           if (s11_eligible) begin
             // A run that opens before 64 quiet samples have passed may have lost its start to the
             // hold-off, even when the metric crossed a few samples after it, so it gives no center.
-            run_open_q[rc] <= 1'b1;
-            run_cut_q[rc] <= s11_quiet_q != 7'(RunGap);
-            run_len_q[rc] <= '0;
-            run_last_q[rc] <= '0;
-            run_re_q[rc] <= RunAccW'(s11_p_re_q);
-            run_im_q[rc] <= RunAccW'(s11_p_im_q);
+            run_open_q[rc]  <= 1'b1;
+            run_cut_q[rc]   <= s11_quiet_q != 7'(RunGap);
+            run_len_q[rc]   <= '0;
+            run_last_q[rc]  <= '0;
             run_shift_q[rc] <= s11_shift_q;
           end
         end else if (close_run || abandon_run) begin
@@ -495,8 +497,6 @@ module iw_sync_corr
           run_len_q[rc] <= next_len;
           if (s11_eligible) begin
             run_last_q[rc] <= next_len;
-            run_re_q[rc]   <= s11_run_re_q + RunAccW'(s11_p_re_q);
-            run_im_q[rc]   <= s11_run_im_q + RunAccW'(s11_p_im_q);
           end
         end
       end
@@ -515,6 +515,9 @@ module iw_sync_corr
   logic signed [SmoothW-1:0] s12_step_q;
   smooth_t s12_smooth_q, s12_peak_value_q;
   smooth_t smooth_next;
+  run_acc_t s12_frac_re_q, s12_frac_im_q, s12_frac_step_re_q, s12_frac_step_im_q;
+  run_acc_t s12_frac_first_re_q, s12_frac_first_im_q;
+  run_acc_t frac_re_next, frac_im_next;
 
   // The power is taken at the shift of the run's first sample, so that a change of the
   // normalization inside the run does not step the smoothed value.
@@ -563,27 +566,46 @@ module iw_sync_corr
     end
   end
 
+  // The correlation for the fractional offset is filtered like the power, and held in units of
+  // 2^-6 so that the step keeps its fraction. Its value at the peak leaves out the samples after
+  // the plateau, whose products with the start of R bias the angle in every frame.
   always_ff @(posedge clk_i) begin
-    s12_smooth_q     <= s11_smooth_q;
-    s12_peak_value_q <= s11_peak_value_q;
+    s12_smooth_q        <= s11_smooth_q;
+    s12_peak_value_q    <= s11_peak_value_q;
+    s12_frac_re_q       <= s11_frac_re_q;
+    s12_frac_im_q       <= s11_frac_im_q;
+    s12_frac_step_re_q  <= RunAccW'(s11_p_re_q) - (s11_frac_re_q >>> SmoothShift);
+    s12_frac_step_im_q  <= RunAccW'(s11_p_im_q) - (s11_frac_im_q >>> SmoothShift);
+    s12_frac_first_re_q <= RunAccW'(s11_p_re_q) <<< SmoothShift;
+    s12_frac_first_im_q <= RunAccW'(s11_p_im_q) <<< SmoothShift;
   end
 
   // the filter opens at half the first power, near where it would stand on a rising slope
-  assign smooth_next = s12_open_q ? (s12_power_q >> 1) : s12_smooth_q + s12_step_q;
+  assign smooth_next  = s12_open_q ? (s12_power_q >> 1) : s12_smooth_q + s12_step_q;
+  assign frac_re_next = s12_open_q ? s12_frac_first_re_q : s12_frac_re_q + s12_frac_step_re_q;
+  assign frac_im_next = s12_open_q ? s12_frac_first_im_q : s12_frac_im_q + s12_frac_step_im_q;
 
   // the first sample of the largest smoothed power is the peak
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int c = 0; c < NumCarriers; c++) begin
-        smooth_q[c]     <= '0;
-        peak_value_q[c] <= '0;
-        peak_pos_q[c]   <= '0;
+        smooth_q[c]       <= '0;
+        peak_value_q[c]   <= '0;
+        peak_pos_q[c]     <= '0;
+        frac_re_q[c]      <= '0;
+        frac_im_q[c]      <= '0;
+        peak_frac_re_q[c] <= '0;
+        peak_frac_im_q[c] <= '0;
       end
     end else if (s12_valid_q) begin
-      smooth_q[s12_carrier_q] <= smooth_next;
+      smooth_q[s12_carrier_q]  <= smooth_next;
+      frac_re_q[s12_carrier_q] <= frac_re_next;
+      frac_im_q[s12_carrier_q] <= frac_im_next;
       if (s12_open_q || (smooth_next > s12_peak_value_q)) begin
-        peak_value_q[s12_carrier_q] <= smooth_next;
-        peak_pos_q[s12_carrier_q]   <= s12_pos_q;
+        peak_value_q[s12_carrier_q]   <= smooth_next;
+        peak_pos_q[s12_carrier_q]     <= s12_pos_q;
+        peak_frac_re_q[s12_carrier_q] <= frac_re_next;
+        peak_frac_im_q[s12_carrier_q] <= frac_im_next;
       end
     end
   end
@@ -605,6 +627,9 @@ module iw_sync_corr
   `IW_PROVE(run_spacing_p, !s10_q.valid || !(same_run_s11 || same_run_s12))
   `IW_ASSERT(smooth_spacing_a, !(s12_valid_q && s11_q.valid && (s11_q.carrier == s12_carrier_q)))
   `IW_ASSERT(power_bound_a, !s11_live || (power[2*NormW-1:31] == '0))
+  `IW_ASSERT(
+      frac_bound_a,
+      !s12_valid_q || ((frac_re_next <= FracMax) && (frac_re_next >= -FracMax) && (frac_im_next <= FracMax) && (frac_im_next >= -FracMax)))
   `IW_ASSERT(ram_one_access_a, !(s1_q.valid && s2_q.valid && (s1_q.carrier == s2_q.carrier)))
   `IW_ASSERT(ram_no_clash_a, !(s1_q.valid && s3_q.valid && (s1_q.carrier == s3_q.carrier)))
   `IW_ASSERT(

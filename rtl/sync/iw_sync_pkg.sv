@@ -10,7 +10,7 @@ package iw_sync_pkg;
   localparam int unsigned CorrW = 35;
   localparam int unsigned EnergyW = 34;
   localparam int unsigned NormW = 17;
-  localparam int unsigned RunAccW = 28;
+  localparam int unsigned RunAccW = 24;
   localparam int unsigned RunW = 11;
   localparam int unsigned RunGap = 64;
   localparam int unsigned RunMinLast = 63;
