@@ -11,7 +11,9 @@ Output folder:
                every trial starts with 64 idle clocks
   trials.txt   one line per trial and carrier:
                trial carrier first_clock samples s_start cfo frac q n_data seed fail_limit withhold
-               (withhold is the frame whose R bins the testbench keeps back, -1 for none)
+               offset_tol
+               (withhold is the frame whose R bins the testbench keeps back, -1 for none;
+               offset_tol is the largest error of the total offset in spacings)
   expect.txt   one line per carrier in cut mode, empty otherwise:
                trial carrier expected_r_start cut_center_late cut_first
 """
@@ -26,6 +28,11 @@ SYM = N + CP
 V = np.arange(769)
 DC = 384
 AMPLITUDE = 8 * 250.0
+
+# Noiseless carriers must keep the intercarrier interference of the frequency error 10 dB under
+# the -38 dB EVM target, (pi e)^2 / 3 <= 10^-4.8, so e <= 0.0022 spacings.
+OFFSET_TOL = 0.06
+OFFSET_TOL_NOISELESS = 0.002
 
 
 def prbs(length):
@@ -269,8 +276,9 @@ def main():
                                             head_db=head_db)
                 streams.append(quantize(x))
                 frac, q = split(cfo)
+                tol = OFFSET_TOL_NOISELESS if snr is None else OFFSET_TOL
                 table.write(f"{index} {c} {index * clocks_per_trial} {samples} {pre} "
-                            f"{cfo:.6f} {frac:.6f} {q} {n_data} {seed} {limit} {withhold}\n")
+                            f"{cfo:.6f} {frac:.6f} {q} {n_data} {seed} {limit} {withhold} {tol}\n")
             lines = ["00000000"] * 64
             for n in range(samples):
                 for c in range(4):

@@ -6,7 +6,6 @@ module tb_sync;
   localparam int unsigned LatencyClocks = 36;
   localparam int unsigned DetectLead = 40;
   localparam real TimingTol = 64.0;
-  localparam real OffsetTol = 0.06;
   localparam int CutTol = 4;
   localparam real Pi = 3.14159265358979;
 
@@ -60,6 +59,7 @@ module tb_sync;
   longint seed[MaxTrials][NumCarriers];
   int fail_limit[MaxTrials][NumCarriers];
   int withhold[MaxTrials][NumCarriers];
+  real offset_tol[MaxTrials][NumCarriers];
   string mode;
   int errors = 0;
 
@@ -91,7 +91,7 @@ module tb_sync;
 
   task automatic load_trials(string path);
     int fd, index, carrier, clock, count, start, q, nd, got, limit, held;
-    real offset, frac;
+    real offset, frac, tol;
     longint sd;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
@@ -101,7 +101,7 @@ module tb_sync;
     )) begin
       got = $fscanf(
           fd,
-          "%d %d %d %d %d %f %f %d %d %d %d %d\n",
+          "%d %d %d %d %d %f %f %d %d %d %d %d %f\n",
           index,
           carrier,
           clock,
@@ -113,9 +113,10 @@ module tb_sync;
           nd,
           sd,
           limit,
-          held
+          held,
+          tol
       );
-      if (got != 12) begin
+      if (got != 13) begin
         if (got > 0) $fatal(1, "unparsed line in %s", path);
         break;
       end
@@ -127,6 +128,7 @@ module tb_sync;
       seed[index][carrier] = sd;
       fail_limit[index][carrier] = limit;
       withhold[index][carrier] = held;
+      offset_tol[index][carrier] = tol;
       if (index + 1 > trial_count) trial_count = index + 1;
     end
     $fclose(fd);
@@ -303,7 +305,7 @@ module tb_sync;
       cause = $sformatf("R window at %0d, expected %0d", r_start[c], expect_r_start[t][c]);
     else if (result_seen[c] == 0) cause = "no integer offset result";
     else if (!result_pass[c]) cause = "integer offset check failed";
-    else if (offset_err > OffsetTol || offset_err < -OffsetTol)
+    else if (offset_err > offset_tol[t][c] || offset_err < -offset_tol[t][c])
       cause = $sformatf("offset %0.3f for %0.3f", result_shift[c] + frac, cfo[t][c]);
     $display(
         "MEASURED sync_cut_plateau trial=%0d carrier=%0d cut_center_late=%0d r_start=%0d expected=%0d",
@@ -358,8 +360,8 @@ module tb_sync;
       else if (timing > TimingTol || timing < -TimingTol) cause = $sformatf("timing %0.0f", timing);
       else if (result_seen[c] == 0) cause = "no integer offset result";
       else if (!result_pass[c]) cause = "integer offset check failed";
-      else if (offset_err > OffsetTol || offset_err < -OffsetTol)
-        cause = $sformatf("offset %0.3f for %0.3f", total, cfo[t][c]);
+      else if (offset_err > offset_tol[t][c] || offset_err < -offset_tol[t][c])
+        cause = $sformatf("offset %0.4f for %0.4f", total, cfo[t][c]);
       if (mode == "directed" && withhold[t][c] == 0) begin
         // no R result in acquire: one failure with a restart request, then search until restart
         if (cause == "no integer offset result") cause = "";
