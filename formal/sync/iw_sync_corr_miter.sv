@@ -97,11 +97,13 @@ module iw_sync_corr_miter
       `IW_PROVE(run_same_p,
                 (u_a.run_open_q[c] == u_b.run_open_q[c]) && (u_a.run_len_q[c] == u_b.run_len_q[c])
                 && (u_a.run_last_q[c] == u_b.run_last_q[c]) && (u_a.quiet_q[c] == u_b.quiet_q[c])
-                && (u_a.run_re_q[c] == u_b.run_re_q[c]) && (u_a.run_im_q[c] == u_b.run_im_q[c])
                 && (u_a.run_shift_q[c] == u_b.run_shift_q[c]))
       `IW_PROVE(peak_same_p,
                 (u_a.smooth_q[c] == u_b.smooth_q[c]) && (u_a.peak_value_q[c] == u_b.peak_value_q[c])
-                && (u_a.peak_pos_q[c] == u_b.peak_pos_q[c]))
+                && (u_a.peak_pos_q[c] == u_b.peak_pos_q[c])
+                && (u_a.frac_re_q[c] == u_b.frac_re_q[c]) && (u_a.frac_im_q[c] == u_b.frac_im_q[c])
+                && (u_a.peak_frac_re_q[c] == u_b.peak_frac_re_q[c])
+                && (u_a.peak_frac_im_q[c] == u_b.peak_frac_im_q[c]))
       `IW_PROVE(ram_read_same_p, u_a.ram_rdata[c] == u_b.ram_rdata[c])
       for (genvar w = 0; w < FftN; w++) begin : g_word
         `IW_PROVE(ram_same_p, u_a.g_delay[c].u_delay.mem_q[w] == u_b.g_delay[c].u_delay.mem_q[w])
@@ -166,7 +168,7 @@ module iw_sync_corr_miter
       s11_same_p, (u_a.s11_q.carrier == u_b.s11_q.carrier) && same_tail(
       u_a.s11_q.carrier != VictimCarrier, u_a.s11_q == u_b.s11_q) && same_tail(
       (u_a.s11_q.carrier != VictimCarrier) && u_a.s11_q.valid,
-      (u_a.s11_p_re_q == u_b.s11_p_re_q) && (u_a.s11_p_im_q == u_b.s11_p_im_q) && (u_a.s11_lhs_q == u_b.s11_lhs_q) && (u_a.s11_rhs_q == u_b.s11_rhs_q) && (u_a.s11_enough_q == u_b.s11_enough_q) && (u_a.s11_open_q == u_b.s11_open_q) && (u_a.s11_quiet_q == u_b.s11_quiet_q) && (u_a.s11_len_q == u_b.s11_len_q) && (u_a.s11_run_re_q == u_b.s11_run_re_q) && (u_a.s11_run_im_q == u_b.s11_run_im_q) && (u_a.s11_smooth_q == u_b.s11_smooth_q)
+      (u_a.s11_p_re_q == u_b.s11_p_re_q) && (u_a.s11_p_im_q == u_b.s11_p_im_q) && (u_a.s11_lhs_q == u_b.s11_lhs_q) && (u_a.s11_rhs_q == u_b.s11_rhs_q) && (u_a.s11_enough_q == u_b.s11_enough_q) && (u_a.s11_open_q == u_b.s11_open_q) && (u_a.s11_quiet_q == u_b.s11_quiet_q) && (u_a.s11_len_q == u_b.s11_len_q) && (u_a.s11_frac_re_q == u_b.s11_frac_re_q) && (u_a.s11_frac_im_q == u_b.s11_frac_im_q) && (u_a.s11_peak_frac_re_q == u_b.s11_peak_frac_re_q) && (u_a.s11_peak_frac_im_q == u_b.s11_peak_frac_im_q) && (u_a.s11_smooth_q == u_b.s11_smooth_q)
       ))
 
   logic other;
