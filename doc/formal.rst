@@ -136,7 +136,8 @@ two copies by hierarchical name and Yosys reads no unpacked memory word that
 way. All correlator registers reset to zero, so the harness holds rst_ni high
 and starts both copies from zero. The helper properties read the pipeline and
 window registers of iw_sync_corr by name (count_q, wptr_q, sum_re_q, sum_im_q,
-energy_q, run_*_q, ram_rdata, s1_q to s11_q and their data registers). The
+energy_q, run_*_q, frac_*_q, peak_*_q, ram_rdata, s1_q to s11_q and their data
+registers). The
 jobs also prove the unit's own sample_spacing_p, sum_spacing_p and
 run_spacing_p, the spacing of one carrier's samples that the early reads of
 the running sums and of the run state rely on.
@@ -726,7 +727,9 @@ processor time. On eight idle cores ``make formal`` therefore takes about four
 minutes. After the running sums and the run state of the correlator were
 read a stage early, formal-sync-corr-v0 to v3 ran again, two at a time beside
 two synthesis runs at a load average of about 13, and passed in 63 to 78 s
-of wall time and 34 to 39 s of processor time. An earlier run with limits of 300 s and 420 s stopped the four
+of wall time and 34 to 39 s of processor time. After the fractional offset was
+taken from the filtered correlation at the peak, they passed again in 35 to
+46 s of wall time, one at a time at a load average of about 14. An earlier run with limits of 300 s and 420 s stopped the four
 halfband jobs at step 82 to 87 of 96 under a load average of 50 to 64, which
 is why the limits are 420 s and 480 s. At eight queue entries the pdr jobs of
 the queue took 277 to 340 s of wall time beside four to six other proofs at a
