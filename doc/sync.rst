@@ -688,7 +688,10 @@ floating point with the 2^-5 scaling of the FFT and returns the bins on
 bin_i. A carrier counts as detected when frame_detected is seen, R's window
 starts within 64 samples of its nominal place 40 samples before the useful
 part, the integer offset check passes and the total offset
-(shift + frac_offset / 32,768) is within 0.06 spacings of the true one.
+(shift + frac_offset / 32,768) is within 0.06 spacings of the true one, or
+within 0.002 spacings for a carrier without noise. The tighter bound keeps
+the intercarrier interference of the frequency error, (pi e)^2 / 3 for an
+error of e spacings, 10 dB under the -38 dB EVM target.
 
 .. list-table::
    :header-rows: 1
@@ -702,6 +705,11 @@ part, the integer offset check passes and the total offset
        acquire and in track, failure limits 0, 1 and 2
      - ``make test-sync-unit``
      - 20 of 20 carriers
+   * - total offset of the seven carriers without noise within 0.002
+       spacings, three of them after data 10 to 23 dB stronger than S
+     - ``make test-sync-unit``
+     - largest error 0.0010 spacings (0.0098 with a sum of P' over the
+       whole run)
    * - the 16-sample step before D0, one 8-sample step after the first R
        correction, then eight single slips after a second 8-sample R
        correction a period later, on S and on R, with win_offset following
@@ -712,7 +720,9 @@ part, the integer offset check passes and the total offset
        them on the two-ray channel, misses listed
      - ``make test-sync-detect``
      - 100.00 % (400 of 400); R's window 1.8 samples late on average, from
-       63 samples early to 30 late, and 20 of 400 more than 24 samples late
+       63 samples early to 30 late, and 20 of 400 more than 24 samples
+       late; total offset at most 0.0352 spacings off (0.0401 with a sum of
+       P' over the whole run)
    * - the detection rule in double precision: noiseless after data on the
        frames of 100 case seeds and after silence, no center more than 24
        samples late; at 3 dB SNR after data and after silence, 200 trials
