@@ -226,8 +226,32 @@ follows at least 64 samples that were not eligible, because that is how the
 run before it closed, so the rule binds only after a restart and after an
 abandoned run.
 
-The run also sums the normalized P' of its eligible samples (28 bits signed
-per component) for the fractional offset.
+For the fractional offset the run filters P' as it filters the power. With
+F = 64 P'[first] at the first sample of the run and
+
+.. math::
+
+   F[n] = F[n-1] + P'[n] - (F[n-1] \ggg 6)
+
+per component for every later sample of the run up to the one before the
+closing sample, eligible or not, the value of F at the peak sample is kept
+for the fractional offset. P' is taken at its own shift k, without the
+scaling by 4^(k - k_0). F is held in 24 bits signed and stays within
+plus or minus 2^22, because |P'| < 2^16.
+
+A sum of P' over the whole run would reach into the trailing slope, where P
+pairs the second half of S with the start of R. R is the same in every
+frame, so these products turn the angle by the same amount at every
+detection. The frequency loop starts from zero at a detection and removes
+such an error only over several frames, while the data symbols windowed
+before that carry its intercarrier interference. With such a sum, single
+data symbols of frame 0 of the noiseless two-ray carriers in
+``make test-top-random`` and ``make test-top-random-more`` came to -37.90 to
+-36.54 dB. The peak lies 72 samples after the plateau center, so the filter
+holds mostly plateau samples there. The products with R reach only its last
+8 samples, and the samples more than 136 samples before the peak, where P
+pairs S with the data before it, keep less than e^-2 of its weight. At 3 dB
+SNR the filtered value spreads no more than a sum over the run would.
 
 Hold-off
 ~~~~~~~~
@@ -274,7 +298,7 @@ better on a flat channel (-51.5 dB at 16 and at 24 samples, -52.8 dB at 28,
 Fractional offset
 ~~~~~~~~~~~~~~~~~
 
-The angle theta of the run's sum of P' is taken by a 16-iteration vectoring
+The angle theta of the run's F at the peak is taken by a 16-iteration vectoring
 CORDIC shared by the four carriers. Each iteration takes two clocks, the
 variable shift in the first and the additions in the second, so theta is
 ready 34 clocks after the CORDIC takes a request. Requests of several
@@ -664,7 +688,10 @@ floating point with the 2^-5 scaling of the FFT and returns the bins on
 bin_i. A carrier counts as detected when frame_detected is seen, R's window
 starts within 64 samples of its nominal place 40 samples before the useful
 part, the integer offset check passes and the total offset
-(shift + frac_offset / 32,768) is within 0.06 spacings of the true one.
+(shift + frac_offset / 32,768) is within 0.06 spacings of the true one, or
+within 0.002 spacings for a carrier without noise. The tighter bound keeps
+the intercarrier interference of the frequency error, (pi e)^2 / 3 for an
+error of e spacings, 10 dB under the -38 dB EVM target.
 
 .. list-table::
    :header-rows: 1
@@ -678,6 +705,11 @@ part, the integer offset check passes and the total offset
        acquire and in track, failure limits 0, 1 and 2
      - ``make test-sync-unit``
      - 20 of 20 carriers
+   * - total offset of the seven carriers without noise within 0.002
+       spacings, three of them after data 10 to 23 dB stronger than S
+     - ``make test-sync-unit``
+     - largest error 0.0010 spacings (0.0098 with a sum of P' over the
+       whole run)
    * - the 16-sample step before D0, one 8-sample step after the first R
        correction, then eight single slips after a second 8-sample R
        correction a period later, on S and on R, with win_offset following
@@ -688,7 +720,9 @@ part, the integer offset check passes and the total offset
        them on the two-ray channel, misses listed
      - ``make test-sync-detect``
      - 100.00 % (400 of 400); R's window 1.8 samples late on average, from
-       63 samples early to 30 late, and 20 of 400 more than 24 samples late
+       63 samples early to 30 late, and 20 of 400 more than 24 samples
+       late; total offset at most 0.0352 spacings off (0.0401 with a sum of
+       P' over the whole run)
    * - the detection rule in double precision: noiseless after data on the
        frames of 100 case seeds and after silence, no center more than 24
        samples late; at 3 dB SNR after data and after silence, 200 trials
