@@ -19,9 +19,27 @@ UNIT_TESTS :=
 TOP_TESTS :=
 FORMAL_JOBS :=
 
+# The simulation builds compile the RAM wrappers' check of unwritten words. RAM_UNWRITTEN=1 turns
+# it on in a run (+iw_ram_unwritten) and moves the run's outputs to folders of their own, and each
+# target in RAM_UNWRITTEN_TESTS also runs that way as TARGET-unwritten.
+RAM_CHECK := +define+IW_RAM_CHECK
+RAM_UNWRITTEN ?=
+RAM_PLUSARG := $(if $(RAM_UNWRITTEN),+iw_ram_unwritten)
+RAM_SUFFIX := $(if $(RAM_UNWRITTEN),-unwritten)
+RAM_UNWRITTEN_TESTS :=
+export RAM_PLUSARG RAM_SUFFIX
+
+# fails a run (2) whose log (1) lacks the wrappers' lines although the check was on
+ram_lines = $(if $(RAM_UNWRITTEN),grep -q '^MEASURED ram-unwritten' $(1) || \
+  { echo "RESULT $(2) FAIL no ram-unwritten line in $(1)"; exit 1; },true)
+
 include $(sort $(wildcard $(IW_ROOT)/dv/*/test.mk))
 include $(sort $(wildcard $(IW_ROOT)/formal/*/formal.mk))
 -include $(IW_ROOT)/syn/synth.mk
+
+.PHONY: $(addsuffix -unwritten,$(RAM_UNWRITTEN_TESTS))
+$(addsuffix -unwritten,$(RAM_UNWRITTEN_TESTS)): %-unwritten:
+	$(MAKE) --no-print-directory $* RAM_UNWRITTEN=1
 
 .PHONY: all ci pyenv lint elab test coverage formal mutants clean
 

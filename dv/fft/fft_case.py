@@ -427,6 +427,7 @@ def main():
     parser.add_argument("--sim", required=True)
     parser.add_argument("--work", required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--plusarg", action="append", default=[], help="passed on to the simulation")
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
     rng = np.random.default_rng(args.seed)
@@ -439,10 +440,12 @@ def main():
     if os.path.exists(log_path):
         os.remove(log_path)
     run = subprocess.run([args.sim, "+verilator+rand+reset+2", f"+verilator+seed+{args.seed}",
-                          f"+stim={stim_path}", f"+out={log_path}", f"+watchdog={end + 10}"],
-                         capture_output=True, text=True, timeout=600, check=False)
+                          f"+stim={stim_path}", f"+out={log_path}", f"+watchdog={end + 10}"]
+                         + args.plusarg, capture_output=True, text=True, timeout=600, check=False)
     sys.stdout.write(run.stdout)
     sys.stdout.write(run.stderr)
+    with open(os.path.join(args.work, "sim.log"), "w", encoding="utf-8") as handle:
+        handle.write(run.stdout + run.stderr)
     failures = []
     if run.returncode != 0 or "%Error" in run.stdout + run.stderr or "FAIL" in run.stdout:
         failures.append(f"simulation failed, exit code {run.returncode}")

@@ -2,10 +2,15 @@ SYNC_BUILD := $(BUILD)/sync
 SYNC_TB := $(SYNC_BUILD)/obj_tb/tb_sync
 SYNC_SRC := $(IW_ROOT)/rtl/iw_pkg.sv $(IW_ROOT)/rtl/iw_ram_1p.sv \
 	$(wildcard $(IW_ROOT)/rtl/sync/*.sv) $(IW_ROOT)/dv/sync/tb_sync.sv
-SYNC_RUN := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+SYNC_RUN := +verilator+rand+reset+2 +verilator+seed+$(SEED) $(RAM_PLUSARG)
+SYNC_WORK := $(SYNC_BUILD)$(RAM_SUFFIX)
+SYNC_RAM_TESTS := test-sync-unit test-sync-detect test-sync-cut-plateau test-sync-restart-clock \
+  test-sync-slip-on-s
 
 UNIT_TESTS += test-sync-unit test-sync-detect test-sync-rsearch-margin test-sync-cut-plateau \
   test-sync-restart-clock test-sync-slip-on-s
+UNIT_TESTS += $(addsuffix -unwritten,$(SYNC_RAM_TESTS))
+RAM_UNWRITTEN_TESTS += $(SYNC_RAM_TESTS)
 
 .PHONY: test-sync-unit test-sync-detect test-sync-rsearch-margin test-sync-cut-plateau \
   test-sync-restart-clock test-sync-slip-on-s
@@ -13,53 +18,59 @@ UNIT_TESTS += test-sync-unit test-sync-detect test-sync-rsearch-margin test-sync
 $(SYNC_TB): $(SYNC_SRC) $(IW_ROOT)/rtl/sync/iw_sync.f
 	mkdir -p $(SYNC_BUILD)
 	cd $(SYNC_BUILD) && $(VERILATOR) --binary --timing --assert --x-initial unique -O2 -j 8 \
-		-Wno-fatal -Wno-lint -Wno-style +incdir+$(IW_ROOT)/rtl \
+		-Wno-fatal -Wno-lint -Wno-style $(RAM_CHECK) +incdir+$(IW_ROOT)/rtl \
 		$(IW_ROOT)/rtl/iw_pkg.sv $(IW_ROOT)/rtl/iw_ram_1p.sv -f $(IW_ROOT)/rtl/sync/iw_sync.f \
 		$(IW_ROOT)/dv/sync/tb_sync.sv --top-module tb_sync --Mdir obj_tb -o tb_sync
 
 test-sync-unit: $(SYNC_TB)
-	$(PY) $(IW_ROOT)/dv/sync/gen_sync_stim.py --out $(SYNC_BUILD)/directed --mode directed --seed $(SEED)
-	$(SYNC_TB) +stim=$(SYNC_BUILD)/directed +mode=directed $(SYNC_RUN) | tee $(SYNC_BUILD)/unit.log
-	grep -q "^RESULT sync_unit PASS" $(SYNC_BUILD)/unit.log
-	! grep -q "FAIL\|%Error" $(SYNC_BUILD)/unit.log
+	$(PY) $(IW_ROOT)/dv/sync/gen_sync_stim.py --out $(SYNC_WORK)/directed --mode directed --seed $(SEED)
+	$(SYNC_TB) +stim=$(SYNC_WORK)/directed +mode=directed $(SYNC_RUN) | tee $(SYNC_WORK)/unit.log
+	grep -q "^RESULT sync_unit PASS" $(SYNC_WORK)/unit.log
+	@$(call ram_lines,$(SYNC_WORK)/unit.log,sync_unit)
+	! grep -q "FAIL\|%Error" $(SYNC_WORK)/unit.log
 
 test-sync-detect: $(SYNC_TB)
-	$(PY) $(IW_ROOT)/dv/sync/gen_sync_stim.py --out $(SYNC_BUILD)/campaign --mode campaign --trials 400 --seed $(SEED)
-	$(SYNC_TB) +stim=$(SYNC_BUILD)/campaign +mode=campaign $(SYNC_RUN) | tee $(SYNC_BUILD)/detect.log
-	grep -q "^RESULT sync_detect PASS" $(SYNC_BUILD)/detect.log
-	! grep -q "%Error" $(SYNC_BUILD)/detect.log
+	$(PY) $(IW_ROOT)/dv/sync/gen_sync_stim.py --out $(SYNC_WORK)/campaign --mode campaign --trials 400 --seed $(SEED)
+	$(SYNC_TB) +stim=$(SYNC_WORK)/campaign +mode=campaign $(SYNC_RUN) | tee $(SYNC_WORK)/detect.log
+	grep -q "^RESULT sync_detect PASS" $(SYNC_WORK)/detect.log
+	@$(call ram_lines,$(SYNC_WORK)/detect.log,sync_detect)
+	! grep -q "%Error" $(SYNC_WORK)/detect.log
 
 # first S rising across the end of the hold-off at 3 dB, expected detection on the next S
 test-sync-cut-plateau: $(SYNC_TB)
-	$(PY) $(IW_ROOT)/dv/sync/gen_sync_stim.py --out $(SYNC_BUILD)/cut --mode cut --seed $(SEED)
-	$(SYNC_TB) +stim=$(SYNC_BUILD)/cut +mode=cut $(SYNC_RUN) | tee $(SYNC_BUILD)/cut.log
-	grep -q "^RESULT sync_cut PASS" $(SYNC_BUILD)/cut.log
-	! grep -q "FAIL\|%Error" $(SYNC_BUILD)/cut.log
+	$(PY) $(IW_ROOT)/dv/sync/gen_sync_stim.py --out $(SYNC_WORK)/cut --mode cut --seed $(SEED)
+	$(SYNC_TB) +stim=$(SYNC_WORK)/cut +mode=cut $(SYNC_RUN) | tee $(SYNC_WORK)/cut.log
+	grep -q "^RESULT sync_cut PASS" $(SYNC_WORK)/cut.log
+	@$(call ram_lines,$(SYNC_WORK)/cut.log,sync_cut)
+	! grep -q "FAIL\|%Error" $(SYNC_WORK)/cut.log
 
 # restart of each carrier in the clock of a data symbol's first sample on sym_o
 test-sync-restart-clock: $(SYNC_TB)
-	$(PY) $(IW_ROOT)/dv/sync/gen_sync_stim.py --out $(SYNC_BUILD)/restart --mode restart --seed $(SEED)
-	$(SYNC_TB) +stim=$(SYNC_BUILD)/restart +mode=restart $(SYNC_RUN) | tee $(SYNC_BUILD)/restart.log
-	grep -q "^RESULT sync_restart PASS" $(SYNC_BUILD)/restart.log
-	! grep -q "FAIL\|%Error" $(SYNC_BUILD)/restart.log
+	$(PY) $(IW_ROOT)/dv/sync/gen_sync_stim.py --out $(SYNC_WORK)/restart --mode restart --seed $(SEED)
+	$(SYNC_TB) +stim=$(SYNC_WORK)/restart +mode=restart $(SYNC_RUN) | tee $(SYNC_WORK)/restart.log
+	grep -q "^RESULT sync_restart PASS" $(SYNC_WORK)/restart.log
+	@$(call ram_lines,$(SYNC_WORK)/restart.log,sync_restart)
+	! grep -q "FAIL\|%Error" $(SYNC_WORK)/restart.log
 
 # the directed frames with slips at the start of S and again without the measurements that order
 # them; the correlator's centres must be the same sample in both runs
 test-sync-slip-on-s: $(SYNC_TB)
-	$(PY) $(IW_ROOT)/dv/sync/gen_sync_stim.py --out $(SYNC_BUILD)/slip --mode directed --seed $(SEED)
-	rm -f $(SYNC_BUILD)/slip/centres_slip.txt $(SYNC_BUILD)/slip/centres_held.txt
-	$(SYNC_TB) +stim=$(SYNC_BUILD)/slip +mode=directed +centres=$(SYNC_BUILD)/slip/centres_slip.txt \
-	  $(SYNC_RUN) > $(SYNC_BUILD)/slip_on_s.log
-	$(SYNC_TB) +stim=$(SYNC_BUILD)/slip +mode=directed +hold_meas=1 \
-	  +centres=$(SYNC_BUILD)/slip/centres_held.txt $(SYNC_RUN) > $(SYNC_BUILD)/slip_held.log
-	grep "sync_slip_on_s\|^RESULT" $(SYNC_BUILD)/slip_on_s.log
-	grep "^RESULT" $(SYNC_BUILD)/slip_held.log
-	@if grep -q "^RESULT sync_unit PASS" $(SYNC_BUILD)/slip_on_s.log && \
-	  grep -q "^RESULT sync_unit PASS" $(SYNC_BUILD)/slip_held.log && \
-	  ! grep -q "FAIL\|%Error" $(SYNC_BUILD)/slip_on_s.log $(SYNC_BUILD)/slip_held.log && \
-	  test -s $(SYNC_BUILD)/slip/centres_slip.txt && \
-	  cmp -s $(SYNC_BUILD)/slip/centres_slip.txt $(SYNC_BUILD)/slip/centres_held.txt; then \
-	  echo "RESULT sync_slip_on_s PASS ($$(wc -l < $(SYNC_BUILD)/slip/centres_slip.txt) centres equal)"; \
+	$(PY) $(IW_ROOT)/dv/sync/gen_sync_stim.py --out $(SYNC_WORK)/slip --mode directed --seed $(SEED)
+	rm -f $(SYNC_WORK)/slip/centres_slip.txt $(SYNC_WORK)/slip/centres_held.txt
+	$(SYNC_TB) +stim=$(SYNC_WORK)/slip +mode=directed +centres=$(SYNC_WORK)/slip/centres_slip.txt \
+	  $(SYNC_RUN) > $(SYNC_WORK)/slip_on_s.log
+	$(SYNC_TB) +stim=$(SYNC_WORK)/slip +mode=directed +hold_meas=1 \
+	  +centres=$(SYNC_WORK)/slip/centres_held.txt $(SYNC_RUN) > $(SYNC_WORK)/slip_held.log
+	grep "sync_slip_on_s\|^RESULT\|^MEASURED ram-unwritten" $(SYNC_WORK)/slip_on_s.log
+	grep "^RESULT\|^MEASURED ram-unwritten" $(SYNC_WORK)/slip_held.log
+	@$(call ram_lines,$(SYNC_WORK)/slip_on_s.log,sync_slip_on_s)
+	@$(call ram_lines,$(SYNC_WORK)/slip_held.log,sync_slip_on_s)
+	@if grep -q "^RESULT sync_unit PASS" $(SYNC_WORK)/slip_on_s.log && \
+	  grep -q "^RESULT sync_unit PASS" $(SYNC_WORK)/slip_held.log && \
+	  ! grep -q "FAIL\|%Error" $(SYNC_WORK)/slip_on_s.log $(SYNC_WORK)/slip_held.log && \
+	  test -s $(SYNC_WORK)/slip/centres_slip.txt && \
+	  cmp -s $(SYNC_WORK)/slip/centres_slip.txt $(SYNC_WORK)/slip/centres_held.txt; then \
+	  echo "RESULT sync_slip_on_s PASS ($$(wc -l < $(SYNC_WORK)/slip/centres_slip.txt) centres equal)"; \
 	else echo "RESULT sync_slip_on_s FAIL"; exit 1; fi
 
 test-sync-rsearch-margin:

@@ -2,10 +2,11 @@
 # usage: run_case.sh NAME CASE TEST CHECK [plusargs...]
 # CASE is a file name in dv/tests/cases without .json, a path to a case file, or "none";
 # CHECK is yes or no.
-# FRAMES overrides the frame count of the case, SEED the simulator seed.
+# FRAMES overrides the frame count of the case, SEED the simulator seed. RAM_PLUSARG is added to
+# the plusargs and RAM_SUFFIX to the name (see RAM_UNWRITTEN in the Makefile).
 set -u
 
-name=$1
+name=$1${RAM_SUFFIX:-}
 case_name=$2
 test=$3
 check=$4
@@ -37,7 +38,11 @@ if [ "$case_name" != none ]; then
 fi
 
 start=$(date +%s.%N)
-"$TOP_SIM" +test="$test" +dir="$out" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@" \
+ram=()
+if [ -n "${RAM_PLUSARG:-}" ]; then
+  ram=("$RAM_PLUSARG")
+fi
+"$TOP_SIM" +test="$test" +dir="$out" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@" "${ram[@]}" \
   >"$out/sim.log" 2>&1
 sim_rc=$?
 stop=$(date +%s.%N)
@@ -51,6 +56,10 @@ else
   awk -v a="$start" -v b="$stop" 'BEGIN { printf "simulation stopped after %.1f s\n", b - a }'
 fi
 if [ $sim_rc -eq 0 ] && ! grep -q "^RESULT tb .* PASS" "$out/sim.log"; then
+  sim_rc=1
+fi
+if [ ${#ram[@]} -gt 0 ] && ! grep -q "^MEASURED ram-unwritten" "$out/sim.log"; then
+  echo "no ram-unwritten line in $out/sim.log"
   sim_rc=1
 fi
 

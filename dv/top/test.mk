@@ -18,7 +18,7 @@ TOP_TB_SRC := $(wildcard $(IW_ROOT)/dv/top/*.sv $(IW_ROOT)/dv/top/*.svh $(IW_ROO
 TOP_RTL_SRC := $(shell find $(IW_ROOT)/rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
 
 TOP_VERILATOR_FLAGS := --binary --timing --assert --timescale 1ns/1ps \
-  --x-assign unique --x-initial unique -Wno-fatal -O3 \
+  --x-assign unique --x-initial unique -Wno-fatal -O3 $(RAM_CHECK) \
   -CFLAGS -O2 -j 8 --build-jobs 8
 
 TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-random-stall \
@@ -30,6 +30,10 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
   test-top-window-step test-top-late-detection test-top-reacquire test-top-cfg-err-disable \
   test-model-detect test-top-interp-sets test-top-first-symbols test-top-sco-sets \
   test-top-echo-ends test-top-spacing test-top-random-seed6-sco test-top-fft-drop
+
+# the aligned four-carrier cases again with words not written since reset read as poison
+RAM_UNWRITTEN_TESTS += test-top-four-aligned test-top-64-frames
+TOP_TESTS += test-top-four-aligned-unwritten test-top-64-frames-unwritten
 
 .PHONY: test-top-fft-drop top-sim test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-64-frames \
   test-top-random-stall \
