@@ -86,4 +86,5 @@ Memories
 
 All memories sit behind the one-port and two-port wrappers, whose simulation
 models are part of the project. For synthesis, arrays over 4,096 bits map to
-the IHP SG13G2 SRAM macros.
+the IHP SG13G2 SRAM macros. In simulation the models can return poison for
+every word not written since reset (test plan, Unwritten RAM words).

@@ -141,6 +141,14 @@ Features and tests
    * - Reset
      - ``make test-top-reset``, ``make test-csr``
      - reset in mid-traffic, an APB access in the first clock after reset
+   * - RAM words read before they are written
+     - ``make test-ram-check``, and with ``-unwritten`` appended: every
+       ``make test-chest-NAME``, ``make test-eq``, ``make test-fft-transform``,
+       ``sched``, ``shift``, ``restart`` and ``drop``, ``make test-sync-unit``,
+       ``detect``, ``cut-plateau``, ``restart-clock`` and ``slip-on-s``,
+       ``make test-top-four-aligned``, ``make test-top-64-frames``
+     - the outputs against the model while every word not written since
+       reset reads as poison, the wrappers' check against its own model
    * - Concurrent SVA forms of the proofs
      - ``make test-formal-sva``
      - every proof harness at full size under random inputs
@@ -180,6 +188,85 @@ receivers (seed 2 simulates for 11 of its 43 s).
        151, 170, 182, 183, 191
      - 1,291 s, 16 to 89 s per seed, and 249 and 289 s for seeds 30 and
        21, whose single frame holds 252 data symbols
+
+Unwritten RAM words
+-------------------
+
+The simulation builds compile a check into the behavioural arrays of
+iw_ram_1p and iw_ram_2p (define ``IW_RAM_CHECK``). Synthesis, lint and ``make
+elab`` do not set the define, so they read the wrappers unchanged. The check
+stays off unless the simulation is given the plusarg ``+iw_ram_unwritten``,
+and a run without it gives the same outputs bit for bit as a build without
+the define.
+
+When it is on, each wrapper keeps one bit per word. The bits are clear at the
+start and are cleared while rst_ni is low, and a write sets its word's bit
+only in a clock where rst_ni is high. A write in a reset clock therefore does
+not count. A read of a word whose bit is clear returns poison instead of the
+stored word and is counted unless rst_ni is low in that clock. The poison is
+the next value of the wrapper's own xorshift64 generator, repeated across the
+width. The words hold packed fields of many widths (samples, flags, tags), and
+a fixed pattern would give each field one constant value that may well be
+legal, such as a clear flag. Fresh bits on every read give every field wrong
+values over repeated reads. The generator starts from one constant and does
+not draw on the simulator's random numbers, so a run repeats exactly and the
+testbench's own random sequence is unchanged. At the end of the run every
+wrapper prints one line, with the address and simulation time of the first
+counted read if there was one::
+
+   MEASURED ram-unwritten iw_top_tb.u_dut.u_eq.u_buffer.u_ram.g_flop reads 0
+   MEASURED ram-unwritten tb_fft.u_dut.u_pipe.g_stage[0].u_bf.u_delay.g_ram.u_ram.g_flop reads 510 first address 2 at 45
+
+The count does not decide the result, because some reads of unwritten words
+are expected and their data are discarded. A poison word that reaches a valid
+output shows as a mismatch in the test's own comparison with its model. No
+flag follows a poison word through the logic to the outputs. A run with the
+check on that prints no such line fails. Only rst_ni clears the bits, so the
+words that a carrier restart leaves from the earlier acquisition count as
+written.
+
+``RAM_UNWRITTEN=1`` on the make command line turns the check on for a unit or
+top-level test and moves its outputs to folders of their own (build/eq-unwritten,
+build/chest/basic-unwritten, build/top/four-aligned-unwritten). The targets
+with ``-unwritten`` appended do this for the tests listed above.
+``make test-ram-check`` runs both wrappers, with a second reset in the middle
+and writes and reads in the reset clocks, against the testbench's own model,
+once with the plusarg and once without.
+
+Every target in the table passed on this landing with seed 1, and the
+output files of each test (the logged outputs that its checks read) were equal
+with and without the plusarg, so no poison word reached a logged output. The
+outputs of the same unit tests and of ``make test-top-four-aligned`` were also
+equal to those of a build without the define. The added targets took 218 s in all on the shared build
+machine, 76 s of them ``make test-top-64-frames-unwritten``.
+
+.. list-table:: Counted reads of unwritten words
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Target
+     - RAM
+     - Reads
+   * - ``make test-fft-NAME-unwritten``, each of the five
+     - feedback delays of stages 0 to 3 (512 to 64 words), before they have
+       filled
+     - 510, 254, 126, 62
+   * - ``make test-sync-NAME-unwritten``, each of the five
+     - correlator delay line of each carrier, from the carrier's first
+       sample on
+     - 1,536 each
+   * - ``make test-chest-popclock-unwritten``
+     - measurement store (u_meas.u_store_ram), from address 80
+     - 16
+   * - the other 13 ``make test-chest-NAME-unwritten``,
+       ``make test-eq-unwritten``
+     - none
+     - 0
+   * - ``make test-top-four-aligned-unwritten``,
+       ``make test-top-64-frames-unwritten``
+     - the transform's feedback delays and the correlator's delay lines, as
+       in the unit tests, and no other RAM
+     - as above
 
 Double-precision receiver
 -------------------------
