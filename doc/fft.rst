@@ -126,7 +126,9 @@ holds a feedback delay of L = 512 / 2^s samples. The odd stages also apply
 the trivial factor -j in the radix-2^2 manner, so general complex multipliers
 follow only stages 1, 3, 5 and 7. The pipeline never stalls. It runs every
 clock, and a valid and a first flag travel with the data, also through the
-feedback delays. The delays of 512, 256, 128 and 64 samples are two-port RAMs,
+feedback delays. On idle clocks a butterfly writes zeros into its delay, so
+that every delay holds known words when the first symbol after reset arrives.
+The delays of 512, 256, 128 and 64 samples are two-port RAMs,
 the shorter ones are registers. The read word of a RAM delay is registered
 before the butterfly because the macro read takes about half a clock. To keep
 the delay at exactly L, the RAM is read two addresses ahead of the write

@@ -99,8 +99,10 @@ module iw_fft_bf #(
 
   assign fb_in_valid = valid_i;
   assign fb_in_first = first_i;
-  assign fb_in_re    = second_half ? dif_re : WideW'(re_i);
-  assign fb_in_im    = second_half ? dif_im : WideW'(im_i);
+  // Idle clocks write zeros, so that no word from before the first symbol stays in the delay. A
+  // gate-level run from unknown state sees such a word through the merged select and difference.
+  assign fb_in_re    = !valid_i ? '0 : second_half ? dif_re : WideW'(re_i);
+  assign fb_in_im    = !valid_i ? '0 : second_half ? dif_im : WideW'(im_i);
 
   // output select
   logic mux_valid_q;
