@@ -13,9 +13,11 @@ import fft_case  # noqa: E402
 
 NUM_ACTIVE = 768
 DC_INDEX = 384
-# bin_t from the top: valid, then the tag (carrier, epoch, kind, frame, data_index, win_offset,
-# bin_shift, first, last), v and the bin
-BIN_BITS = 1 + (2 + 4 + 2 + 8 + 8 + 16 + 5 + 1 + 1) + 11 + 32
+# bin_t from the top: valid, the tag, v and the bin
+TAG_FIELDS = [("carrier", 2), ("epoch", 4), ("kind", 2), ("frame", 8), ("data_index", 8), ("win_offset", 16),
+              ("bin_shift", 5), ("uncorrected", 1), ("first", 1), ("last", 1)]
+TAG_BITS = sum(width for _, width in TAG_FIELDS)
+BIN_BITS = 1 + TAG_BITS + 11 + 32
 CONTINUAL = [9, 81, 129, 177, 228, 276, 324, 363, 405, 444, 492, 540, 591, 639, 687, 759]
 
 
@@ -75,17 +77,27 @@ def eq_lines(rng):
     return lines
 
 
-# iw_fft: two carriers at two clocks per sample, one restart, and a bin shift
+# iw_fft: two pairs of carriers at two clocks per sample, one restart, and a bin shift on each
+# carrier
 
 def fft_stim(rng):
     stim = fft_case.Stim()
     n = fft_case.N
     stim.shift(1, 1, 3)
     stim.shift(1, 3, -5)
+    stim.shift(1, 0, -16)
+    stim.shift(1, 2, 15)
     stim.restart(20, 0, 1)
     last = stim.symbol(1, 40, 2, fft_case.KIND_D, 0, (4 << 8) | 2, 17, fft_case.ofdm(rng, 2000))
     last = max(last, stim.symbol(3, 41, 2, fft_case.KIND_R, 0, (9 << 8) | 0, -3,
                                  fft_case.tone(rng, 1000, 100)))
+    # carrier 0 in the epoch of its restart, and carrier 2 at full scale
+    start = last + 1
+    last = max(last, stim.symbol(0, start, 2, fft_case.KIND_S, 1, (10 << 8) | 0, 5,
+                                 fft_case.ofdm(rng, 2000)))
+    last = max(last, stim.symbol(2, start + 1, 2, fft_case.KIND_D, 0, (10 << 8) | 1, -40,
+                                 fft_case.uniform(rng, 32767)))
+    # the four transforms run back to back behind the last sample
     end = last + fft_case.READY_DELAY + fft_case.START_DELAY + fft_case.LATENCY + 2 * n + 200
     return stim, end
 
@@ -99,8 +111,17 @@ UNITS = {
     "eq": (["clock", "tready", "tvalid", "tdata", "tuser", "tlast", "admit", "drop", "delivered"],
            ["tvalid", "tready", "admit", "drop", "delivered"], ["tdata", "tuser", "tlast"], 2 * NUM_ACTIVE),
     "fft": (["clock", "valid", "bin", "drop", "drop_data"],
-            ["valid", "drop", "drop_data"], ["bin"], 2 * fft_case.BINS),
+            ["valid", "drop", "drop_data"], ["bin"], 4 * fft_case.BINS),
 }
+
+
+def tag_field(word, name):
+    shift = BIN_BITS - 1 - TAG_BITS
+    for field, width in reversed(TAG_FIELDS):
+        if field == name:
+            return (word >> shift) & ((1 << width) - 1)
+        shift += width
+    raise KeyError(name)
 
 
 def unknown(text):
@@ -136,6 +157,11 @@ def compare(unit, rtl_path, gate_path):
     carriers = set()
     gap_flags = 0
     pilot_flags = 0
+    # fft: bins since the last tag.first, and whole symbols, per carrier
+    run = [0] * fft_case.CARRIERS
+    symbols = [0] * fft_case.CARRIERS
+    if unit == "fft" and rtl and len(rtl[0]["bin"]) != (BIN_BITS + 3) // 4:
+        failures.append(f"bin_o traced as {len(rtl[0]['bin'])} hex digits, the case reads {BIN_BITS} bits")
     for expected, got in zip(rtl, gate):
         clock = expected["clock"]
         if got["clock"] != clock:
@@ -151,7 +177,12 @@ def compare(unit, rtl_path, gate_path):
             checked += payload
             valid_clocks += 1
             if unit == "fft":
-                carriers.add((int(expected["bin"], 16) >> (BIN_BITS - 3)) & 3)
+                word = int(expected["bin"], 16)
+                carrier = tag_field(word, "carrier")
+                carriers.add(carrier)
+                run[carrier] = 1 if tag_field(word, "first") else run[carrier] + 1
+                if tag_field(word, "last") and run[carrier] == fft_case.BINS:
+                    symbols[carrier] += 1
             elif expected["tready"] == "1":
                 transfers += 1
                 user = int(expected["tuser"], 16)
@@ -173,7 +204,11 @@ def compare(unit, rtl_path, gate_path):
               f"(carriers {sorted(carriers)}, tlast {last_flags}, pilot {pilot_flags}, gap {gap_flags})")
     else:
         transfers = valid_clocks
-        print(f"MEASURED gate-fft bins compared {valid_clocks} (carriers {sorted(carriers)})")
+        print(f"MEASURED gate-fft bins compared {valid_clocks} (carriers {sorted(carriers)}, whole symbols "
+              f"per carrier {symbols})")
+        for carrier, count in enumerate(symbols):
+            if count == 0:
+                failures.append(f"no whole symbol of carrier {carrier} compared")
     print(f"MEASURED gate-{unit} mismatching fields {mismatches}, unknown fields {unknowns}")
     if transfers < min_transfers:
         failures.append(f"{transfers} transfers, fewer than {min_transfers}")
