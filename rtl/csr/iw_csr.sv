@@ -44,11 +44,19 @@ module iw_csr
   logic [    RegionW-1:0]                region;
   logic [    OffsetW-1:0]                offset;
   logic                                  access;
+  logic                                  sample;
   logic                                  write;
   logic [   ApbDataW-1:0]                wmask;
   logic                                  mapped;
   logic                                  read_only;
+  logic                                  error;
+  logic [   ApbDataW-1:0]                read_word;
   logic [   ApbDataW-1:0]                rdata;
+  logic [   ApbDataW-1:0]                prdata_q;
+  logic [   ApbDataW-1:0]                prdata_d;
+  logic                                  pslverr_q;
+  logic                                  pslverr_d;
+  logic                                  pready_q;
   logic                                  global_mapped;
   logic                                  global_read_only;
   logic [   ApbDataW-1:0]                global_rdata;
@@ -69,9 +77,9 @@ module iw_csr
   // apb decode
   assign region = paddr_i[ApbAddrW-1-:RegionW];
   assign offset = {paddr_i[OffsetW-1:2], 2'b00};
-  assign pready_o = rst_ni;
   assign access = psel_i && penable_i && pready_o;
-  assign write = access && pwrite_i && mapped && !read_only;
+  assign sample = psel_i && !access;
+  assign write  = access && pwrite_i && mapped && !read_only;
 
   for (genvar b = 0; b < ApbDataW / 8; b++) begin : g_wmask
     assign wmask[8*b+:8] = {8{pstrb_i[b]}};
@@ -91,8 +99,28 @@ module iw_csr
     end
   end
 
-  assign prdata_o  = (access && !pwrite_i && mapped) ? rdata : '0;
-  assign pslverr_o = access && (!mapped || (pwrite_i && read_only));
+  // The response is decided at the edge that ends the setup phase, or a wait state, and held
+  // through the completing clock, so no input reaches prdata_o, pslverr_o or pready_o.
+  assign error = !mapped || (pwrite_i && read_only);
+  assign read_word = (pwrite_i || !mapped) ? '0 : rdata;
+  assign prdata_d = sample ? read_word : '0;
+  assign pslverr_d = sample && error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+      pready_q  <= 1'b0;
+    end else begin
+      prdata_q  <= prdata_d;
+      pslverr_q <= pslverr_d;
+      pready_q  <= 1'b1;
+    end
+  end
+
+  assign prdata_o  = prdata_q;
+  assign pslverr_o = pslverr_q;
+  assign pready_o  = pready_q;
 
   // global registers
   for (genvar c = 0; c < NumCarriers; c++) begin : g_irq_layout
@@ -173,12 +201,35 @@ module iw_csr
     );
   end
 
-  // apb checks
+  // apb master rules
   `IW_ASSERT_KNOWN(psel_known_a, psel_i)
   `IW_ASSERT(penable_after_setup_a, (psel_i && penable_i) |-> $past(psel_i))
   `IW_ASSERT(stable_in_access_a, (psel_i && penable_i) |-> $stable({paddr_i, pwrite_i, pwdata_i}))
-  `IW_ASSERT(irq_bits_in_layout_a, ((irq_status_q | irq_enable_q) & ~irq_mask) == '0)
+  `IW_ASSERT(strobes_stable_a, (psel_i && penable_i) |-> $stable(pstrb_i))
+  `IW_ASSERT(access_after_setup_a, $past(rst_ni && sample) |-> (psel_i && penable_i))
+
+  // response from flops, decided one edge ahead
+  `IW_ASSERT(prdata_registered_a, $past(rst_ni) |-> (prdata_o == $past(prdata_d)))
+  `IW_ASSERT(pslverr_registered_a, $past(rst_ni) |-> (pslverr_o == $past(pslverr_d)))
+  `IW_ASSERT(pready_registered_a, pready_o == $past(rst_ni))
+  `IW_ASSERT(read_sampled_before_access_a, access |-> (prdata_o == $past(read_word)))
+  `IW_ASSERT(error_sampled_before_access_a, access |-> (pslverr_o == $past(error)))
+
+  // apb slave rules
   `IW_ASSERT(err_only_in_access_a, pslverr_o |-> access)
+  `IW_ASSERT(data_only_in_read_a, (prdata_o != '0) |-> (access && !pwrite_i))
+  `IW_ASSERT(no_write_on_error_a, write |-> !pslverr_o)
+  `IW_ASSERT(err_with_ready_a, pslverr_o |-> pready_o)
+  `IW_ASSERT(data_with_ready_a, (prdata_o != '0) |-> pready_o)
+  `IW_ASSERT(no_data_on_error_a, pslverr_o |-> (prdata_o == '0))
+  `IW_PROVE(err_with_ready_p, !pslverr_q || pready_q)
+  `IW_PROVE(data_with_ready_p, (prdata_q == '0) || pready_q)
+  `IW_PROVE(no_data_on_error_p, !pslverr_q || (prdata_q == '0))
+
+  // interrupt status
+  `IW_ASSERT(irq_bits_in_layout_a, ((irq_status_q | irq_enable_q) & ~irq_mask) == '0)
+  `IW_ASSERT(set_beats_clear_a, (irq_status_d & irq_set) == irq_set)
+  `IW_PROVE(set_beats_clear_p, (irq_status_d & irq_set) == irq_set)
 
   logic unused;
   assign unused = ^{pprot_i, paddr_i[1:0]};

@@ -3,8 +3,9 @@
 // the package defines the whole block's constants and not every unit uses each one
 lint_off -rule UNUSEDPARAM -file "*/rtl/iw_pkg.sv"
 
-// pready_o follows the synchronized reset so that a transfer waits out the reset
-lint_off -rule SYNCASYNCNET -file "*/rtl/csr/iw_csr.sv"
+// the first stage of the synchronizer feeds the last, which is the asynchronous reset of the units,
+// and the rule does not tell the bits of one vector apart
+lint_off -rule SYNCASYNCNET -file "*/rtl/iw_rst_sync.sv"
 
 // rounding helpers drop the low bits of their biased sums on purpose
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/fft/iw_fft_*.sv" -match "*Bits of function variable are not used*"
