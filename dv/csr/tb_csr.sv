@@ -102,14 +102,29 @@ module tb_csr;
     end
   end
 
-  // apb protocol seen from outside
-  always @(posedge clk) begin
-    if (!rst_n && pready) begin
-      $display("ERROR pready high during internal reset");
+  // the response changes only at a clock edge or when the reset is asserted
+  realtime last_edge = 0;
+  longint unsigned response_changes = 0;
+
+  always @(posedge clk) last_edge = $realtime;
+
+  always @(prdata or pslverr or pready) begin
+    response_changes++;
+    if (rst_n && ($realtime != last_edge)) begin
+      $display("ERROR at %0t: APB response changed between clock edges", $realtime);
       errors++;
     end
-    if (rst_n && psel && penable && !pready) begin
-      $display("ERROR wait state outside reset");
+  end
+
+  // apb protocol seen from outside; pready is low during the internal reset and the clock after
+  // it, and the first edge is skipped because a flop that starts in reset sees no reset edge
+  logic rst_n_q = 1'b0;
+
+  always @(posedge clk) begin
+    rst_n_q <= rst_n;
+    if (cycle > 0 && pready != (rst_n && rst_n_q)) begin
+      $display("ERROR at cycle %0d: pready %0d with the internal reset %0s", cycle, pready,
+               !rst_n ? "asserted" : (!rst_n_q ? "ended at this edge" : "ended before"));
       errors++;
     end
   end
@@ -139,11 +154,14 @@ module tb_csr;
     paddr = addr;
     pwdata = data;
     pstrb = write ? strb : 4'b0000;
+    #1;
+    check(prdata == '0 && !pslverr, "response in the setup phase");
     @(negedge clk);
     penable = 1'b1;
     waits   = 0;
     #1;
     while (!pready) begin
+      check(prdata == '0 && !pslverr, "response in a wait state");
       @(negedge clk);
       #1;
       waits++;
@@ -152,6 +170,36 @@ module tb_csr;
     err   = pslverr;
     @(posedge clk);
     #1;
+    check(prdata == '0 && !pslverr, "response not cleared after the transfer");
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  // transfers back to back with psel held high, none may wait
+  task automatic apb_burst(input logic write[$], input logic [ApbAddrW-1:0] addr[$],
+                           input logic [31:0] data[$], output logic [31:0] rdata[$],
+                           output logic err[$]);
+    rdata.delete();
+    err.delete();
+    @(negedge clk);
+    foreach (addr[k]) begin
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = write[k];
+      paddr = addr[k];
+      pwdata = data[k];
+      pstrb = write[k] ? 4'hf : 4'h0;
+      #1;
+      check(prdata == '0 && !pslverr, "response in a back-to-back setup phase");
+      @(negedge clk);
+      penable = 1'b1;
+      #1;
+      check(pready, "wait state in back-to-back transfers");
+      rdata.push_back(prdata);
+      err.push_back(pslverr);
+      @(negedge clk);
+    end
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -186,6 +234,13 @@ module tb_csr;
 
   function automatic logic [ApbAddrW-1:0] caddr(int c, logic [ApbAddrW-1:0] offset);
     return CarrierBase + ApbAddrW'(c) * CarrierStride + offset;
+  endfunction
+
+  function automatic logic [31:0] reset_value(logic [ApbAddrW-1:0] addr);
+    for (int r = 0; r < NumRegs; r++) begin
+      if (RegAddr[r] == addr) return RegReset[r];
+    end
+    $fatal(1, "no register at 0x%03x", addr);
   endfunction
 
   task automatic pulse_event(int c, string name);
@@ -737,6 +792,159 @@ module tb_csr;
     group_result("irq");
   endtask
 
+  // response timing: sampled at the end of the setup phase, shown in the access phase only
+  task automatic test_timing();
+    logic [31:0] data;
+    logic [31:0] first;
+    logic write[$];
+    logic [ApbAddrW-1:0] addr[$];
+    logic [31:0] wdata[$];
+    logic [31:0] rdata[$];
+    logic err[$];
+
+    // back to back: a read sees the write before it, and an error does not reach the next transfer
+    write = '{1'b1, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0};
+    addr = '{
+        caddr(2, OffCenterFreq),
+        caddr(2, OffCenterFreq),
+        12'h0f0,
+        AddrId,
+        AddrId,
+        AddrId,
+        caddr(2, OffCenterFreq),
+        caddr(2, OffCenterFreq),
+        12'h7fc
+    };
+    wdata = '{32'h1357_2468, '0, '0, '0, 32'h0, '0, 32'h0, '0, '0};
+    apb_burst(write, addr, wdata, rdata, err);
+    check(!err[0], "back-to-back write got pslverr");
+    check(!err[1] && rdata[1] == 32'h1357_2468, $sformatf(
+          "read right after a write gave 0x%08x, pslverr %0d", rdata[1], err[1]));
+    check(err[2] && rdata[2] == '0, "back-to-back unmapped read");
+    check(!err[3] && rdata[3] == RegReset[0], "read after an error");
+    check(err[4], "back-to-back write to a read-only register without pslverr");
+    check(!err[5] && rdata[5] == RegReset[0], "read after a refused write");
+    check(!err[6], "back-to-back write after a read got pslverr");
+    check(!err[7] && rdata[7] == '0, "read after the second write");
+    check(err[8] && rdata[8] == '0, "unmapped read at the end of a burst");
+
+    // a status input is read as it was at the edge that ends the setup phase
+    @(negedge clk);
+    noise_var[1] = 32'h1111_1111;
+    fork
+      read_reg(caddr(1, OffNoiseVar), data);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        noise_var[1] = 32'h2222_2222;
+      end
+    join
+    check(data == 32'h1111_1111, $sformatf("status changed in the access phase read as 0x%08x", data
+          ));
+    fork
+      read_reg(caddr(1, OffNoiseVar), data);
+      begin
+        @(negedge clk);
+        #2;
+        noise_var[1] = 32'h3333_3333;
+      end
+    join
+    check(data == 32'h3333_3333, $sformatf("status changed in the setup phase read as 0x%08x", data
+          ));
+    noise_var[1] = '0;
+
+    // counter events around a read: only those before the setup clock are in the value
+    write_reg(caddr(1, OffCntClear), 32'hff);
+    @(negedge clk);
+    events[1].slip = 1'b1;
+    fork
+      read_reg(caddr(1, OffCntSlip), data);
+      begin
+        @(negedge clk);
+        events[1].slip = 1'b0;
+      end
+    join
+    check(data == 1, $sformatf("event of the clock before the setup phase: count %0d", data));
+    fork
+      read_reg(caddr(1, OffCntSlip), data);
+      begin
+        @(negedge clk);
+        events[1].slip = 1'b1;
+        @(negedge clk);
+        events[1].slip = 1'b0;
+      end
+    join
+    check(data == 1, $sformatf("event of the setup clock read at once: count %0d", data));
+    fork
+      read_reg(caddr(1, OffCntSlip), data);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        events[1].slip = 1'b1;
+        @(negedge clk);
+        events[1].slip = 1'b0;
+      end
+    join
+    check(data == 2, $sformatf("event of the access clock read at once: count %0d", data));
+    expect_reg(caddr(1, OffCntSlip), 3, "events around reads");
+
+    // reads have no side effect
+    expect_reg(caddr(1, OffCntSlip), 3, "second read of a counter");
+    write_reg(AddrIrqStatus, 32'hffff_ffff);
+    pulse_event(1, "lock");
+    read_reg(AddrIrqStatus, first);
+    expect_reg(AddrIrqStatus, first, "second read of IRQ_STATUS");
+    check(first == (32'h1 << (IrqCauseStride + IrqLockLoss)), $sformatf(
+          "IRQ_STATUS 0x%08x after one cause", first));
+
+    // a clear takes the events up to its setup clock and keeps those of its access clock
+    fork
+      write_reg(caddr(1, OffCntClear), 32'h1 << CntSlip);
+      begin
+        @(negedge clk);
+        events[1].slip = 1'b1;
+        @(negedge clk);
+        events[1].slip = 1'b0;
+      end
+    join
+    expect_reg(caddr(1, OffCntSlip), 0, "event of the setup clock of a clear");
+    fork
+      write_reg(caddr(1, OffCntClear), 32'h1 << CntSlip);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        events[1].slip = 1'b1;
+        @(negedge clk);
+        events[1].slip = 1'b0;
+      end
+    join
+    expect_reg(caddr(1, OffCntSlip), 1, "event of the access clock of a clear");
+    fork
+      write_reg(AddrIrqStatus, first);
+      begin
+        @(negedge clk);
+        events[1].lock_loss = 1'b1;
+        @(negedge clk);
+        events[1].lock_loss = 1'b0;
+      end
+    join
+    expect_reg(AddrIrqStatus, 0, "cause of the setup clock of a W1C write");
+    fork
+      write_reg(AddrIrqStatus, first);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        events[1].lock_loss = 1'b1;
+        @(negedge clk);
+        events[1].lock_loss = 1'b0;
+      end
+    join
+    expect_reg(AddrIrqStatus, first, "cause of the access clock of a W1C write");
+    write_reg(AddrIrqStatus, 32'hffff_ffff);
+    write_reg(caddr(1, OffCntClear), 32'hff);
+    group_result("timing");
+  endtask
+
   // reset in mid-traffic and an access in the first cycle after reset
   task automatic test_reset();
     logic [31:0] data;
@@ -760,6 +968,36 @@ module tb_csr;
     check(!err, "write across reset got pslverr");
     expect_reg(caddr(3, OffCenterFreq), 32'h0f0f_0f0f, "write across reset lost");
     expect_reg(caddr(3, OffCtrl), 32'h0, "ctrl after reset");
+
+    // reset asserted in the access phase of a read: the word is sampled again after the reset
+    write_reg(caddr(2, OffCenterFreq), 32'h2468_ace0);
+    fork
+      apb(1'b0, caddr(2, OffCenterFreq), '0, '0, data, err, waits);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        ext_rst_n = 1'b0;
+        wait_clocks(4);
+        @(negedge clk);
+        ext_rst_n = 1'b1;
+      end
+    join
+    $display("MEASURED csr wait states of a read across reset: %0d", waits);
+    check(waits >= 2, "read across reset did not wait");
+    check(!err && data == 32'h0, $sformatf("read across reset gave 0x%08x, pslverr %0d", data, err
+          ));
+    fork
+      apb(1'b0, 12'h0f4, '0, '0, data, err, waits);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        ext_rst_n = 1'b0;
+        wait_clocks(4);
+        @(negedge clk);
+        ext_rst_n = 1'b1;
+      end
+    join
+    check(err && data == '0, "unmapped read across reset without pslverr");
 
     // access started in the first cycle after rst_ni rises
     @(negedge clk);
@@ -786,6 +1024,39 @@ module tb_csr;
       apb(1'b0, AddrId, '0, '0, data, err, waits);
     join
     check(!err && data == RegReset[0], $sformatf("first-cycle read gave 0x%08x", data));
+
+    // access phase in the first clock after the internal reset ends: one wait state
+    for (int k = 0; k < 4; k++) begin
+      logic write;
+      int   expected;
+      write = (k % 2 == 0);
+      expected = (k < 2) ? 1 : 0;
+      @(negedge clk);
+      ext_rst_n = 1'b0;
+      wait_clocks(3);
+      @(negedge clk);
+      ext_rst_n = 1'b1;
+      if (k >= 2) @(negedge clk);
+      fork
+        apb(write, caddr(1, OffNData), 32'd28, 4'hf, data, err, waits);
+        begin
+          @(posedge rst_n);
+          check((k < 2) ? (psel && !penable) : !psel, $sformatf(
+                "case %0d: bus not in the intended phase when the reset ends", k));
+        end
+      join
+      $display("MEASURED csr wait states, access phase in clock %0d after the reset ends: %0d",
+               (k < 2) ? 1 : 2, waits);
+      check(waits == expected, $sformatf(
+            "case %0d: %0d wait states, expected %0d", k, waits, expected));
+      check(!err, $sformatf("case %0d: pslverr", k));
+      if (write) begin
+        expect_reg(caddr(1, OffNData), 32'd28, "write just after the reset lost");
+      end else begin
+        check(data == reset_value(caddr(1, OffNData)), $sformatf(
+              "read just after the reset gave 0x%08x", data));
+      end
+    end
     check(restart_cycle[0].size() == 0, "reset produced a restart");
     group_result("reset");
   endtask
@@ -833,9 +1104,12 @@ module tb_csr;
     test_apply();
     test_counters();
     test_irq();
+    test_timing();
     test_reset();
     test_random(600);
     $display("MEASURED csr registers in the description: %0d", NumRegs);
+    $display("MEASURED csr response changes watched: %0d", response_changes);
+    check(response_changes > 1000, "too few response changes watched");
     if (errors == 0) begin
       $display("RESULT test-csr PASS");
     end else begin
