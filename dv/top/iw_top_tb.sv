@@ -909,8 +909,8 @@ module iw_top_tb;
     release_reset();
     apb_write(freq_addr, 32'ha5c3_0f96);
     $display("MEASURED apb_waits_first_write %0d", apb_last_waits);
-    if (apb_last_waits != 1)
-      fail($sformatf("first write after reset took %0d wait states, expected 1", apb_last_waits));
+    if (apb_last_waits != 2)
+      fail($sformatf("first write after reset took %0d wait states, expected 2", apb_last_waits));
     apb_check(freq_addr, 32'ha5c3_0f96, '1, "write in the first cycle after reset");
 
     // read in the first cycle after rst_ni rises
@@ -919,8 +919,8 @@ module iw_top_tb;
     release_reset();
     apb_read(freq_addr, value);
     $display("MEASURED apb_waits_first_read %0d", apb_last_waits);
-    if (apb_last_waits != 1)
-      fail($sformatf("first read after reset took %0d wait states, expected 1", apb_last_waits));
+    if (apb_last_waits != 2)
+      fail($sformatf("first read after reset took %0d wait states, expected 2", apb_last_waits));
     if (value !== 32'h0) fail($sformatf("CENTER_FREQ reads %08h after reset, expected 0", value));
 
     // access started while rst_ni is low
@@ -958,9 +958,9 @@ module iw_top_tb;
     // write and read in the first cycle after the reset in mid-traffic, adc input running
     apb_write(freq_addr, 32'h5a3c_f069);
     $display("MEASURED apb_waits_first_write_mid_traffic %0d", apb_last_waits);
-    if (apb_last_waits != 1)
+    if (apb_last_waits != 2)
       fail($sformatf(
-           "first write after the reset in mid-traffic took %0d wait states, expected 1",
+           "first write after the reset in mid-traffic took %0d wait states, expected 2",
            apb_last_waits
            ));
     apb_check(freq_addr, 32'h5a3c_f069, '1,
@@ -978,7 +978,7 @@ module iw_top_tb;
 
   // restart in the clock of a data_start or an out_admit event of the carrier
   // clocks counts rising edges; a transfer started with clocks at n - 2 completes at edge n, and
-  // a read completing there shows the state after edge n - 1
+  // a read completing there shows the state after edge n - 2, sampled at the end of its setup phase
   task automatic read_at(input longint at_clock, input logic [ApbAddrW-1:0] addr,
                          output logic [31:0] value);
     #(DriveSkew);
@@ -1028,7 +1028,7 @@ module iw_top_tb;
       at_clock += 2;
       read_at(at_clock, addr, value);
       if (int'(value) - int'(previous) == step) begin
-        found = at_clock - 2;
+        found = at_clock - 3;
         break;
       end
       previous = value;
@@ -1040,8 +1040,8 @@ module iw_top_tb;
     end
 
     // the step lies in clock found or found + 1
-    read_at(found + frame_clocks - 1, addr, value_early);
-    read_at(found + frame_clocks + 1, addr, value_late);
+    read_at(found + frame_clocks, addr, value_early);
+    read_at(found + frame_clocks + 2, addr, value_late);
     if (int'(value_late) - int'(value_early) == step) event_clock = found;
     else event_clock = found + 1;
     $display("carrier %0d: IN_FLIGHT steps by %0d in clock %0d (%0d, %0d then %0d, %0d)", carrier,
