@@ -52,15 +52,17 @@ Ports
    * - prdata_o
      - out
      - 32
-     - APB read data
+     - APB read data, from a register, zero outside the access phase of a
+       read
    * - pready_o
      - out
      - 1
-     - APB ready
+     - APB ready, from a register, low during the internal reset and the
+       clock after it
    * - pslverr_o
      - out
      - 1
-     - APB error response
+     - APB error response, from a register, low outside the access phase
    * - m_axis_tvalid_o
      - out
      - 1
@@ -173,10 +175,18 @@ Reset
 rst_ni resets the whole block. Its release is synchronized, so the internal
 reset ends on the second rising edge of clk_i after rst_ni rises. While the
 internal reset is asserted, pready_o and m_axis_tvalid_o are low, the ADC
-input is ignored and irq_o is low. An APB transfer that is under way when the
-internal reset ends completes with the zero-wait-state timing of normal
-operation from that clock on, so an access in the first cycle after rst_ni
-rises waits until the internal reset is released and is never lost.
+input is ignored and irq_o is low.
+
+pready_o rises at the first rising edge after the internal reset ends, which
+is the third rising edge after rst_ni rises, so it stays low for one clock
+after the internal reset. An APB transfer that is under way when rst_ni falls,
+or that starts while pready_o is low, is held in its access phase and
+completes in the first clock with pready_o high. Its read word and error
+response are sampled at the edge that sets pready_o, and a write acts on the
+registers after the reset, so the transfer is never lost. An access phase in
+the first clock after the internal reset ends therefore takes exactly one wait
+state. A transfer whose setup phase ends at the first rising edge after rst_ni
+rises takes two wait states and completes at the fourth.
 
 There is no other reset domain. A carrier restart (enable, disable, retune,
 loss of lock) is a logical flush of one carrier, described under the
@@ -185,12 +195,9 @@ registers and the units.
 Registers
 ---------
 
-The registers are 32 bits wide on the APB4 port. A transfer completes with no
-wait state, except while the internal reset is asserted, when pready_o is low.
-Read data shows the register in the clock in which the transfer completes,
-before any update at the end of that clock. Byte strobes apply to every writable bit, and
-a bit in a byte whose strobe is low is left unchanged (for W1C and W1P bits it
-counts as a zero). pprot_i is ignored.
+The registers are 32 bits wide on the APB4 port. Byte strobes apply to every
+writable bit, and a bit in a byte whose strobe is low is left unchanged (for
+W1C and W1P bits it counts as a zero). pprot_i is ignored.
 
 pslverr_o is asserted, and the transfer has no effect, for an address that is
 not in the tables below and for a write to a register of access RO. Reads of
@@ -214,6 +221,50 @@ W1P registers are allowed and return the values given for them.
    * - W1P
      - status bits as given
      - a one requests the action, a zero has no effect
+
+APB timing
+~~~~~~~~~~
+
+prdata_o, pslverr_o and pready_o are register outputs. They change only on the
+rising edge of clk_i, and when the internal reset is asserted, and no input
+has a combinational path to them. Outside the reset (see Reset) pready_o is
+high, so every transfer takes one setup clock and one access clock, and
+transfers may follow each other back to back with psel_i held high.
+
+The read word and the error response are sampled at the rising edge that ends
+the setup phase, or a wait state, and are shown in the next clock. A read
+returns the register as it was in the clock before that edge. An update made
+at that edge or later, such as a counted event or a new status input, shows in
+the next read. Writes, clears included, take effect at the edge at which the
+transfer completes. Every transfer begins with a setup phase, so a read that
+follows a write back to back returns the written value.
+
+.. list-table:: Response in each clock of a transfer
+   :header-rows: 1
+
+   * - Clock
+     - pready_o
+     - prdata_o
+     - pslverr_o
+   * - idle, setup phase
+     - high
+     - zero
+     - low
+   * - access phase, the transfer completes at its end
+     - high
+     - the read word of a read without error, zero otherwise
+     - the error response
+   * - wait state (internal reset and the clock after it)
+     - low
+     - zero
+     - low
+
+No register has a side effect on read, and no register is cleared by a read.
+A clear, by a one written to a W1C bit of IRQ_STATUS or to a bit of CNT_CLEAR,
+takes effect at the edge at which its write completes. Events sampled up to
+and including the edge that ends its setup phase are cleared. An event
+sampled at the edge of the clear is kept (see Simultaneous requests), so no
+event is lost in the clear.
 
 Register map
 ~~~~~~~~~~~~
@@ -561,13 +612,17 @@ Simultaneous requests
 
    * - Requests in the same clock
      - Outcome
-   * - counter increment and clear of that counter
+   * - counter increment at the edge at which a clear of that counter
+       completes
      - the counter holds the increment (1, or the discard amount), so no
        event is lost
-   * - CNT_DISCARD addition and its clear
+   * - CNT_DISCARD addition at the edge of its clear
      - the counter holds the amount added
-   * - interrupt cause set and a one written to that IRQ_STATUS bit
+   * - interrupt cause set at the edge at which a one written to that
+       IRQ_STATUS bit completes
      - the bit stays set
+   * - register update at the edge that ends the setup phase of a read of it
+     - the read returns the value before the update
    * - APPLY write and restart_req of the carrier
      - one restart with the new configuration, if the apply is carried out
    * - APPLY write while an apply of the carrier waits
