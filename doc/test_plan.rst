@@ -95,7 +95,10 @@ Features and tests
        ``make test-top-cfg-err-disable``
      - every register of the description, shadowing and apply, counters
        against the model, events in a restart clock, the configuration
-       error on every invalid apply and none for a disabled carrier
+       error on every invalid apply and none for a disabled carrier, the
+       APB response sampled at the end of the setup phase and changing only
+       on the clock, back-to-back transfers, and clears and reads against
+       events in their setup and access clocks
    * - Whole receiver
      - ``make test-top-one-carrier``, ``make test-top-snr30``,
        ``make test-top-four-aligned``, ``make test-top-64-frames``,
@@ -140,7 +143,9 @@ Features and tests
        counters and the gap flags of the stale symbols
    * - Reset
      - ``make test-top-reset``, ``make test-csr``
-     - reset in mid-traffic, an APB access in the first clock after reset
+     - reset in mid-traffic and in the access phase of a transfer, an APB
+       access phase in the first and second clock after the internal reset
+       ends
    * - Concurrent SVA forms of the proofs
      - ``make test-formal-sva``
      - every proof harness at full size under random inputs
