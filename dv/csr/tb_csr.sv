@@ -8,7 +8,7 @@ module tb_csr;
   localparam int unsigned Holdoff = ClocksPerSymbol;
 
   logic clk = 1'b0;
-  logic ext_rst_n = 1'b0;
+  logic ext_rst_n = 1'b1;
   logic rst_n;
 
   logic [ApbAddrW-1:0] paddr = '0;
@@ -1095,6 +1095,9 @@ module tb_csr;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    // a reset edge before the first clock, so that a synchronizer that starts high is cleared
+    #1;
+    ext_rst_n = 1'b0;
     reset_block();
     check(!pready || rst_n, "pready");
     test_reset_values();
