@@ -1045,8 +1045,9 @@ module tb_csr;
                 "case %0d: bus not in the intended phase when the reset ends", k));
         end
       join
-      $display("MEASURED csr wait states, access phase in clock %0d after the reset ends: %0d",
-               (k < 2) ? 1 : 2, waits);
+      $display(
+          "MEASURED csr wait states of a %0s, access phase in clock %0d after the reset ends: %0d",
+          write ? "write" : "read", (k < 2) ? 1 : 2, waits);
       check(waits == expected, $sformatf(
             "case %0d: %0d wait states, expected %0d", k, waits, expected));
       check(!err, $sformatf("case %0d: pslverr", k));
