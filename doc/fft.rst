@@ -128,6 +128,9 @@ follow only stages 1, 3, 5 and 7. The pipeline never stalls. It runs every
 clock, and a valid and a first flag travel with the data, also through the
 feedback delays. On idle clocks a butterfly writes zeros into its delay, so
 that every delay holds known words when the first symbol after reset arrives.
+The valid and first flags read from a RAM delay are held low until every word
+of that delay has been written once after reset, so no flag is taken from a
+word that was never written.
 The delays of 512, 256, 128 and 64 samples are two-port RAMs,
 the shorter ones are registers. The read word of a RAM delay is registered
 before the butterfly because the macro read takes about half a clock. To keep

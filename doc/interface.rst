@@ -212,7 +212,10 @@ index
 so it depends on x[n] for n <= N_c(j) only. In the terms of the front-end
 and DDC chapters, stage-1 output U[m] is taken at ADC index 2 m and stage-2
 output z[r] at 4 r. z[r] enters the DDC in clock r + 27, and the HB2 output
-of that DDC input clock leaves in slot c 35 clocks later.
+of that DDC input clock leaves in slot c 35 clocks later. Here j counts the
+carrier's slots from reset, valid or not. The sample indices of the
+synchronization chapter count the valid samples of a carrier from its
+restart instead.
 
 .. list-table::
    :header-rows: 1
@@ -449,7 +452,7 @@ follows a write back to back returns the written value.
      - prdata_o
      - pslverr_o
    * - idle, setup phase
-     - high
+     - high, except in the internal reset and the clock after it (see Reset)
      - zero
      - low
    * - access phase, the transfer completes at its end
