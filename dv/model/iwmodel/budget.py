@@ -9,6 +9,8 @@ from . import waveform as wf
 OCCUPIED_HZ = wf.NUM_ACTIVE * wf.SPACING
 TARGET_DB = -38.0
 ALGORITHM_DB = -44.2
+# the stages together, as the Total section allocates them
+STAGES_DB = -42.0
 LEVEL_DBFS = -30.0
 
 # allocated shares in dB relative to the carrier power in its occupied band

@@ -190,6 +190,7 @@ class CarrierResult:
         self.gaps = 0
         self.beyond = 0
         self.symbol_evm = []
+        self.aligned = []
         self.switch_gaps = []
 
 
@@ -287,6 +288,7 @@ def check_carrier(cid, symbols, segs, sco_ppm, clocks):
         res.ref += power
         res.symbol_evm.append((10 * np.log10(max(err, 1e-30) / power), sym.frame, sym.index,
                                sym.cycle))
+        res.aligned.append((seg_index, frame, index, sym.values))
 
     # symbols of the last signal that should have left before the end
     if pos is not None and seg_index == len(segs) - 1:
@@ -380,6 +382,40 @@ def every_symbol_failures(cid, symbol_evm, limit):
     evm, frame, index, _ = above[0]
     return [f"{len(above)} data symbols above {limit} dB on any channel, worst {evm:.2f} dB at "
             f"frame {frame} data index {index}"]
+
+
+def float_outputs(expected, cid):
+    """Equalized symbols of the double-precision receiver by (frame, data index), with their
+    segment, or None where gen did not store them."""
+    keys = expected.get(f"c{cid}_float_keys")
+    values = expected.get(f"c{cid}_float_values")
+    if keys is None or values is None:
+        return None
+    outputs = {}
+    for (seg_index, frame, index), row in zip(keys.reshape(-1, 3), values):
+        outputs.setdefault((int(frame), int(index)), []).append((int(seg_index), row))
+    return outputs
+
+
+def design_error(res, segs, outputs):
+    """Power of the design's output minus the double-precision receiver's over the data
+    resource elements of every delivered symbol, relative to the transmitted power, and the
+    delivered symbols that the receiver has no output for."""
+    err = power = 0.0
+    unmatched = []
+    for seg_index, frame, index, values in res.aligned:
+        found = outputs.get((frame, index), [])
+        rows = [row for s, row in found if s == seg_index] or [row for _, row in found]
+        if not rows:
+            unmatched.append((frame, index))
+            continue
+        seg = segs[seg_index]
+        data = ~seg["pilot"][index]
+        err += np.sum(np.abs(values[data] - rows[-1][data]) ** 2)
+        power += np.sum(np.abs(seg["values"][frame, index][data]) ** 2)
+    if power == 0:
+        return np.inf, unmatched
+    return 10 * np.log10(max(err, 1e-30) / power), unmatched
 
 
 def count_between(a, b, n_data):
@@ -510,6 +546,28 @@ def main(argv=None):
                 if not evm <= ref + targets["float_margin_db"]:
                     failures.append(f"EVM {evm:.2f} dB more than {targets['float_margin_db']} dB "
                                     f"above the double-precision {ref:.2f} dB")
+        # without channel noise the design's own error is held to the stages' share of the noise
+        # budget, and the noiseless target to the carrier and every symbol where it applies
+        if "design_error_db_max" in targets:
+            limit = targets["design_error_db_max"]
+            outputs = float_outputs(expected, cid)
+            if outputs is None:
+                failures.append("no double-precision receiver output in expected.npz")
+            elif not res.aligned:
+                failures.append("no delivered data symbol to compare with the double-precision receiver")
+            else:
+                own, unmatched = design_error(res, segs, outputs)
+                worst_symbol = max(res.symbol_evm)[0]
+                target = targets.get("evm_db_max")
+                applied = "" if target is None else f" (target {target})"
+                print(f"MEASURED noiseless_rule carrier {cid} evm {evm:.2f}{applied} worst_symbol "
+                      f"{worst_symbol:.2f}{applied} design_error {own:.2f} (limit {limit}) over "
+                      f"{len(res.aligned) - len(unmatched)} of {len(res.aligned)} symbols")
+                if unmatched:
+                    failures.append(f"{len(unmatched)} delivered symbols without a double-precision "
+                                    f"output, first frame {unmatched[0][0]} data index {unmatched[0][1]}")
+                if not own <= limit:
+                    failures.append(f"design error {own:.2f} dB above {limit} dB")
         references = [float(expected[k]) for k in (f"c{cid}_float_evm_db", f"c{cid}_ideal_evm_db")
                       if k in expected]
         if len(references) == 2:

@@ -387,7 +387,9 @@ def run_carrier(samples, seg, interp_set=None, frontend="ideal", restart_clock=N
     return rx.run(r, restart_clock // (cases.CLOCKS_PER_SYMBOL // wf.SYM_LEN)), rx
 
 
-def reference_evm(samples, case, expected):
+def reference(samples, case, expected):
+    """EVM and aligned equalized symbols per carrier, as (evm, keys, values); keys hold the
+    segment, frame and data index of each row of values."""
     from . import check
     result = {}
     clocks = int(expected["clocks"])
@@ -403,8 +405,15 @@ def reference_evm(samples, case, expected):
             again, _ = run_carrier(samples, carrier, restart_clock=restart["clock"])
             symbols = [s for s in symbols if s.cycle < restart["clock"]] + again
         res = check.check_carrier(carrier["id"], symbols, segs, carrier["sco_ppm"], clocks)
-        result[carrier["id"]] = 10 * np.log10(res.err / res.ref) if res.ref else np.inf
+        evm = 10 * np.log10(res.err / res.ref) if res.ref else np.inf
+        keys = np.array([a[:3] for a in res.aligned], dtype=np.int64).reshape(-1, 3)
+        values = np.array([a[3] for a in res.aligned], dtype=np.complex64).reshape(-1, wf.NUM_ACTIVE)
+        result[carrier["id"]] = (evm, keys, values)
     return result
+
+
+def reference_evm(samples, case, expected):
+    return {cid: found[0] for cid, found in reference(samples, case, expected).items()}
 
 
 def window_errors(rx, carrier, delay):

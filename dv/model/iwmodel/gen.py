@@ -8,7 +8,8 @@ Files in the output folder:
                 the clock is the adc.hex line at which the new setting is applied
   stall.txt     mode period stalled seed
   snapshot.txt  clock carrier, one line per carrier: counters read once its transmission ended
-  expected.npz  transmitted values for the checker
+  expected.npz  transmitted values for the checker, and the reference receivers' EVM and the
+                double-precision receiver's equalized symbols
 """
 import argparse
 import json
@@ -182,11 +183,14 @@ def main(argv=None):
     os.makedirs(args.out, exist_ok=True)
     samples, expected = build(case)
     report = case.get("reference_evm", False)
-    if report or "float_margin_db" in case["targets"] or any(
-            "float_margin_db" in c.get("targets", {}) for c in case["carriers"]):
+    keys = ("float_margin_db", "design_error_db_max")
+    if report or any(key in case["targets"] or any(key in c.get("targets", {}) for c in case["carriers"])
+                     for key in keys):
         from . import float_rx
-        for cid, evm in float_rx.reference_evm(samples, case, expected).items():
+        for cid, (evm, aligned, values) in float_rx.reference(samples, case, expected).items():
             expected[f"c{cid}_float_evm_db"] = np.float64(evm)
+            expected[f"c{cid}_float_keys"] = aligned
+            expected[f"c{cid}_float_values"] = values
             print(f"MEASURED float_evm_db carrier {cid} {evm:.2f}")
     if report or "ideal_margin_db" in case["targets"]:
         from . import ideal_rx

@@ -13,6 +13,7 @@ import sys
 
 import numpy as np
 
+from . import budget
 from . import case as cases
 from . import edges
 from . import waveform as wf
@@ -169,19 +170,27 @@ def make_case(seed):
 
 
 def carrier_targets(carrier, within):
-    """The noiseless target without channel noise and sampling clock offset, else the margin.
+    """Without channel noise the design's own error against the stages' share of the noise
+    budget, and the noiseless target per carrier and per symbol where no sampling clock offset
+    limits it; with noise the margin to the double-precision receiver.
 
-    The margin to the double-precision receiver is the requirements' only figure for a
-    carrier with noise or a sampling clock offset, and it is applied at every SNR. A retuned
-    carrier has no double-precision reference, because that receiver follows one signal.
+    The margin is the requirements' figure at 30 dB SNR. Without noise the receiver's error is
+    near -42 dB, so a design error of about -51 dB moves the EVM by 0.5 dB, where at 30 dB SNR it
+    adds 0.03 dB. A retuned carrier has no double-precision reference, because that receiver
+    follows one signal.
     """
     targets = {}
-    noiseless = all(seg.get("snr_db") is None and not seg.get("sco_ppm")
-                    for seg in (carrier, carrier.get("retune") or {}))
-    if noiseless:
+    signals = (carrier, carrier.get("retune") or {})
+    noise_free = all(seg.get("snr_db") is None for seg in signals)
+    no_offset = all(not seg.get("sco_ppm") for seg in signals)
+    if noise_free and no_offset:
         targets["evm_db_max"] = NOISELESS_EVM_DB
-    elif not carrier.get("retune"):
-        targets["float_margin_db"] = FLOAT_MARGIN_DB
+        targets["every_symbol_evm_db_max"] = NOISELESS_EVM_DB
+    if not carrier.get("retune"):
+        if noise_free:
+            targets["design_error_db_max"] = budget.STAGES_DB
+        else:
+            targets["float_margin_db"] = FLOAT_MARGIN_DB
     if within:
         targets["lost_symbols_max"] = 0
     return targets

@@ -1,5 +1,6 @@
 import contextlib
 import io
+import json
 import os
 import sys
 import tempfile
@@ -152,6 +153,7 @@ def checker_checks(work):
     verdict("gen_adc_lines", lines == int(expected["clocks"]))
     write_axis(out, expected)
     verdict("checker_clean", quiet(check.main, ["--case", case_path, "--dir", out]) == 0)
+    design_error_checks(case_path, out, expected)
     write_axis(out, expected, drop=5, gap_on_next=False)
     verdict("checker_catches_loss", quiet(check.main, ["--case", case_path, "--dir", out]) != 0)
     os.remove(os.path.join(out, "axis.txt"))
@@ -163,6 +165,30 @@ def checker_checks(work):
     clock = check.window_clock(seg, 0, 2, 0.0) + check.FRAMER_CLOCKS - 100
     bounds = tuple(int(b) for b in check.in_flight_bounds(seg, (0, 0), clock, 0.0))
     verdict("checker_in_flight_bounds", bounds == (1, 2), f"{bounds}")
+
+
+def design_error_checks(case_path, out, expected):
+    # the written stream is about -45 dB from the transmitted values, so a double-precision
+    # output at the transmitted values passes the -42 dB limit and one near -35 dB fails it
+    case = json.load(open(case_path, encoding="utf-8"))
+    case["targets"] = {"design_error_db_max": -42.0, "lost_symbols_max": 0}
+    limited = os.path.join(out, "design_error.json")
+    with open(limited, "w", encoding="utf-8") as handle:
+        json.dump(case, handle)
+    values = expected["c0s0_values"]
+    frames, n_data = values.shape[:2]
+    keys = np.array([(0, f, m) for f in range(frames) for m in range(n_data)])
+    rng = np.random.default_rng(2)
+    original = dict(expected)
+    for name, spread, passes in (("design_error_clean", 0.0, True), ("design_error_catches", 0.012, False)):
+        rows = values.reshape(-1, wf.NUM_ACTIVE)
+        rows = rows + spread * (rng.standard_normal(rows.shape) + 1j * rng.standard_normal(rows.shape))
+        np.savez_compressed(os.path.join(out, "expected.npz"), **original, c0_float_keys=keys,
+                            c0_float_values=rows)
+        verdict(f"checker_{name}", (quiet(check.main, ["--case", limited, "--dir", out]) == 0) == passes)
+    np.savez_compressed(os.path.join(out, "expected.npz"), **original)
+    verdict("checker_design_error_without_reference",
+            quiet(check.main, ["--case", limited, "--dir", out]) != 0)
 
 
 def float_checks():
