@@ -165,6 +165,27 @@ three of which (80, 115 and 144) are also in the CI list. Most of a case's
 time goes to the vector generation with the double-precision and ideal
 receivers (seed 2 simulates for 11 of its 43 s).
 
+A random carrier with channel noise is held to 0.3 dB over the
+double-precision receiver, the margin that the requirements give at 30 dB SNR.
+A carrier without channel noise is held instead to the design's own error. The
+power of the difference between the design's equalized output and that of the
+double-precision receiver, over the data subcarriers of every delivered
+symbol and relative to the transmitted power, must be at or below -42 dB, the
+share that the noise budget allocates to the stages together (Noise budget,
+Total). Without noise the receiver's own error is near -42 dB, so a design
+error of -51 dB, which adds 0.03 dB at 30 dB SNR, moves the EVM by 0.5 dB,
+and the margin would hold the design to less than its budget. A noiseless
+carrier without a sampling clock offset is also held to the noiseless target
+of -38 dB, on average and in every data symbol, on the flat and the two-ray
+channel. A noiseless carrier with an offset is held to its design error only,
+because the intercarrier interference of the offset alone exceeds the target
+above about 30 ppm (Noise budget, Limits of the budget). A retuned carrier has
+no double-precision reference, because that receiver follows one signal, so
+only a noiseless retuned carrier without an offset has a target (-38 dB). The
+checker prints the figures of a noiseless carrier in a MEASURED noiseless_rule
+line and the margin of a noisy one in a MEASURED evm_vs_float_db line, and
+run_group.sh repeats both per case.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 40 30
