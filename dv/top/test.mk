@@ -139,7 +139,7 @@ test-top-random-reduced: $(TOP_SIM) pyenv
 	rc=0; for name in $(RANDOM_REDUCED); do \
 	  $(TOP_RUN) random-$$name top_random_$$name stream yes || rc=1; done; exit $$rc
 
-# the carrier of seed 6 that misses the margin, alone and over one frame
+# the noiseless two-ray carrier of seed 6 with a clock offset, alone and over one frame
 test-top-random-seed6-sco: $(TOP_SIM) pyenv
 	$(TOP_RUN) random-seed6-sco top_random_seed6_sco stream yes
 
