@@ -80,6 +80,15 @@ module iw_top_tb;
 
   assign int_rst = !rst_sync_q[1];
 
+  // clock k of the interface chapter's sample timing, the last edge counted from the first edge
+  // at which the internal reset is released
+  longint clock_k = -1;
+
+  always_ff @(posedge clk_i) begin
+    if (int_rst) clock_k <= -1;
+    else clock_k <= clock_k + 1;
+  end
+
   // flops that start in reset see no reset edge at time zero, so checks wait for the first clocks
   logic check_en = 1'b0;
 
@@ -127,6 +136,11 @@ module iw_top_tb;
   always_ff @(posedge clk_i) begin
     logic [AdcLanes*AdcW-1:0] word;
     adc_data <= '0;
+    if (adc_run && cycle < 0)
+      $display(
+          "MEASURED adc_first_clock %0d (clock k in which the first adc.hex line is taken)",
+          clock_k + 2
+      );
     if (adc_run) begin
       cycle <= cycle + 1;
       if (!adc_done) begin
@@ -540,9 +554,18 @@ module iw_top_tb;
     end
   endtask
 
+  // the first adc.hex line is taken in a clock k with k mod 4 = AdcFirstClockPhase, so that the
+  // decimation phase of every carrier against the vectors is the one the model assumes
+  localparam int AdcFirstClockPhase = 2;
+
   task automatic start_replay();
-    @(posedge clk_i);
-    #(DriveSkew);
+    for (int edges = 0; edges < 4; edges++) begin
+      @(posedge clk_i);
+      #(DriveSkew);
+      if (clock_k >= 0 && (clock_k + 2) % 4 == AdcFirstClockPhase) break;
+    end
+    if (clock_k < 0 || (clock_k + 2) % 4 != AdcFirstClockPhase)
+      fail($sformatf("replay starts after clock %0d, off its clock phase", clock_k));
     adc_run = 1'b1;
   endtask
 
