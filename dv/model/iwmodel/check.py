@@ -418,6 +418,25 @@ def design_error(res, segs, outputs):
     return 10 * np.log10(max(err, 1e-30) / power), unmatched
 
 
+def replay_phase_failures(folder):
+    """The double-precision receiver takes its samples where the design forms them only if the
+    testbench starts the replay in the clock phase that the receiver assumes."""
+    from . import float_rx
+    path = os.path.join(folder, "sim.log")
+    try:
+        with open(path, encoding="ascii", errors="replace") as handle:
+            found = [line.split()[2] for line in handle if line.startswith("MEASURED adc_first_clock ")]
+    except OSError:
+        return [f"cannot read {path} for the clock of the first adc.hex line"]
+    if len(found) != 1 or not found[0].isdigit():
+        return ["no single MEASURED adc_first_clock line in sim.log"]
+    clock = int(found[0])
+    if clock % 4 != float_rx.ADC_FIRST_CLOCK_PHASE:
+        return [f"first adc.hex line taken in clock {clock}, the double-precision receiver "
+                f"assumes clock phase {float_rx.ADC_FIRST_CLOCK_PHASE} modulo 4"]
+    return []
+
+
 def count_between(a, b, n_data):
     return (b[0] * n_data + b[1]) - (a[0] * n_data + a[1])
 
@@ -440,6 +459,11 @@ def main(argv=None):
         return 1
     case_targets = case["targets"]
     clocks = int(expected["clocks"])
+    judged = ("float_margin_db", "design_error_db_max")
+    if any(key in {**case_targets, **c.get("targets", {})} for c in case["carriers"] for key in judged):
+        for failure in replay_phase_failures(args.dir):
+            print(f"RESULT replay_phase FAIL {failure}")
+            ok = False
     worst = None
     totals = {"carriers": 0, "lost": 0, "evm": -np.inf}
     symbols = split_symbols(rows)

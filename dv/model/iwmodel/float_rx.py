@@ -2,7 +2,9 @@ import numpy as np
 from scipy import signal
 
 from . import case as cases
+from . import ddc
 from . import detect as detection
+from . import fe
 from . import waveform as wf
 
 K = (wf.V - wf.DC).astype(float)
@@ -39,8 +41,124 @@ def frontend_ideal(adc, center_hz):
     return y, delay / 16.0
 
 
-def baseband(adc, center_hz, frontend="ideal"):
-    return frontend_ideal(adc, center_hz)
+# carrier sample timing of the interface chapter: sample j of carrier c is the chain output at ADC
+# index 16 j + 4 c - 248, counted from clock 0 after reset, and the testbench hands its first
+# adc.hex line to the ADC port in a clock k with k mod 4 = ADC_FIRST_CLOCK_PHASE
+ADC_FIRST_CLOCK_PHASE = 2
+SAMPLE_INDEX_OFFSET = -248
+SAMPLE_CLOCK_OFFSET = 62
+VALID_AFTER_RESTART = 650
+STAGE2_RESTART_SKIP = 10
+HB_DELAY = 196
+
+
+def sample_phase(cid):
+    """adc.hex sample index, modulo 16, of the last input of carrier cid's samples."""
+    return (4 * cid + SAMPLE_INDEX_OFFSET - 4 * ADC_FIRST_CLOCK_PHASE) % 16
+
+
+def sample_clock(k, cid):
+    """adc.hex line of the clock in which sample k of the receiver is formed."""
+    return 4 * k + SAMPLE_CLOCK_OFFSET + sample_phase(cid) // 4
+
+
+def allpass_cascade(x, coefs, order):
+    for a in coefs:
+        num = np.zeros(order + 1)
+        den = np.zeros(order + 1)
+        num[0], num[order] = a, 1.0
+        den[0], den[order] = 1.0, a
+        x = signal.lfilter(num, den, x)
+    return x
+
+
+def decimate_stage(x, kind):
+    """One decimate-by-two stage of the front-end chapter in double precision, from zero state,
+    output m taken at input index 2 m."""
+    if kind == fe.BANDPASS:
+        branches = [[c / 2 ** fe.COEF_BITS for c in b] for b in fe.FOURTHBAND]
+        n = np.arange(len(x))
+        y = np.zeros(len(x), complex)
+        for k, coefs in enumerate(branches):
+            shifted = np.concatenate([np.zeros(k), x[:len(x) - k]]) * (1j ** k)
+            y += allpass_cascade(shifted.astype(complex), coefs, 4)
+        return 2 * np.real(y / 4 * np.exp(-1j * np.pi * (n % 8) / 4))[0::2]
+    branches = [[c / 2 ** fe.COEF_BITS for c in b] for b in fe.HALFBAND]
+    y = allpass_cascade(x, branches[0], 2)
+    delayed = np.concatenate([[0.0], x[:-1]])
+    y = y + (-1.0 if kind == fe.HIGHPASS else 1.0) * allpass_cascade(delayed, branches[1], 2)
+    return (y / 2)[0::2]
+
+
+def frontend_chain(adc, center_hz, cid, restart_clock=None):
+    """Carrier baseband from the plan's allpass stages, the NCO and the two DDC halfbands in double
+    precision, sample k formed from the adc.hex samples up to 16 k + sample_phase(cid).
+
+    The NCO phase starts at an arbitrary point, which turns the whole stream by a constant and
+    leaves the receiver's output unchanged. After a restart stage 2 starts from zero state.
+    """
+    ok, _, kind1, kind2, invert, word = fe.plan_word(1, wf.center_word(center_hz))
+    if not ok:
+        raise ValueError(f"no stage plan for {center_hz} Hz")
+
+    # lead the vectors by zeros so that their indices agree with the ADC index modulo 16
+    lead = 4 * ADC_FIRST_CLOCK_PHASE % 16
+    x = np.concatenate([np.zeros(lead), np.asarray(adc, float)])
+    first = decimate_stage(x, kind1)
+    if restart_clock is not None:
+        first[:max(0, 2 * (restart_clock - STAGE2_RESTART_SKIP) + lead // 2)] = 0.0
+    z = decimate_stage(first, kind2)
+
+    # mixer, with the spectrum turned back where the plan inverts it
+    r = np.arange(len(z))
+    w = 2 * z * np.exp(-2j * np.pi * ((word * r) % 2 ** 32) / 2 ** 32)
+    if invert:
+        w = np.conj(w)
+
+    # HB1 output r on r mod 2 and HB2 output on r mod 4 of the carrier's phase
+    offset = (sample_phase(cid) + lead) // 4
+    hb1 = np.array(ddc.HB1, float) / sum(ddc.HB1)
+    hb2 = np.array(ddc.HB2, float) / sum(ddc.HB2)
+    half = signal.lfilter(hb1, 1.0, w)[offset % 2::2]
+    return signal.lfilter(hb2, 1.0, half)[offset // 2::2]
+
+
+def group_delay(response, freqs, rate, step=1e3):
+    turn = np.angle(response(freqs + step) * np.conj(response(freqs - step)))
+    return -turn / (2 * np.pi * 2 * step) * rate
+
+
+def chain_delay(center_hz):
+    """tau(f_c), tau_mean and D of the interface chapter, in ADC samples."""
+    _, _, kind1, kind2, _, _ = fe.plan_word(1, wf.center_word(center_hz))
+    hb = [[c / 2 ** fe.COEF_BITS for c in b] for b in fe.HALFBAND]
+    bp = [[c / 2 ** fe.COEF_BITS for c in b] for b in fe.FOURTHBAND]
+    rate1 = wf.FS_ADC
+    rate2 = rate1 / 2
+
+    def stage(kind, rate):
+        if kind == fe.BANDPASS:
+            return lambda f: fe.bandpass_response(bp, f, rate)
+        return lambda f: fe.halfband_response(hb, f, rate, kind == fe.HIGHPASS)
+
+    def onward(kind, f):
+        if kind == fe.BANDPASS:
+            return f - rate1 / 8
+        return rate1 / 2 - f if kind == fe.HIGHPASS else f
+
+    freqs = center_hz + np.linspace(-7.2e6, 7.2e6, 577)
+    tau = group_delay(stage(kind1, rate1), freqs, rate1) \
+        + 2 * group_delay(stage(kind2, rate2), onward(kind1, freqs), rate2)
+    at_centre = tau[len(freqs) // 2]
+    mean = float(np.mean(tau))
+    return at_centre, mean, HB_DELAY + mean
+
+
+def baseband(adc, center_hz, cid, restart_clock=None):
+    """Receiver samples and their delay in samples: sample k carries the carrier's envelope at
+    adc.hex sample 16 k - 16 delay, to within the spread of the front end's group delay."""
+    r = frontend_chain(adc, center_hz, cid, restart_clock)
+    return r, (chain_delay(center_hz)[2] - sample_phase(cid)) / wf.OVERSAMPLE
 
 
 # interpolation rows
@@ -376,15 +494,17 @@ class FloatRx:
         return out
 
 
-def run_carrier(samples, seg, interp_set=None, frontend="ideal", restart_clock=None, ref_delay=2):
-    """Symbols of one carrier; after a restart clock the receiver starts again from zero."""
-    r, _ = baseband(samples.astype(float), seg["center_hz"], frontend)
+def run_carrier(samples, seg, interp_set=None, restart_clock=None, ref_delay=2):
+    """Symbols of one carrier; after a restart clock the receiver starts again from zero with the
+    first sample that the interface chapter makes valid."""
+    r, _ = baseband(samples.astype(float), seg["center_hz"], seg["id"], restart_clock)
     rx = FloatRx(seg["n_data"], seg["interp_set"] if interp_set is None else interp_set,
                  seg["freq_kp"], seg["freq_ki"], seg["time_kp"], seg["time_ki"], seg["det_threshold"],
                  ref_delay)
     if restart_clock is None:
         return rx.run(r), rx
-    return rx.run(r, restart_clock // (cases.CLOCKS_PER_SYMBOL // wf.SYM_LEN)), rx
+    first = restart_clock + VALID_AFTER_RESTART - sample_clock(0, seg["id"])
+    return rx.run(r, -(-first // 4)), rx
 
 
 def reference(samples, case, expected):
@@ -446,7 +566,7 @@ def main(argv=None):
         if not segs or carrier.get("retune"):
             continue
         seg = segs[0]
-        r, delay = baseband(samples.astype(float), carrier["center_hz"])
+        r, delay = baseband(samples.astype(float), carrier["center_hz"], carrier["id"])
         rx = FloatRx(carrier["n_data"], carrier["interp_set"], carrier["freq_kp"], carrier["freq_ki"],
                      carrier["time_kp"], carrier["time_ki"], carrier["det_threshold"])
         symbols = rx.run(r)

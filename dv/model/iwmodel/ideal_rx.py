@@ -43,7 +43,7 @@ def channel_response(k, taps):
 
 def run_carrier(samples, seg, n_frames):
     """Per-symbol equalized values of the transmitted frames, as (frame, m, values)."""
-    r, _ = float_rx.baseband(samples.astype(float), seg["center_hz"])
+    r, _ = float_rx.frontend_ideal(samples.astype(float), seg["center_hz"])
     eps = seg["sco_ppm"] * 1e-6
     start = seg["start_sample"]
     cycles = (seg["center_hz"] + seg["cfo_spacings"] * wf.SPACING) / (wf.FS_ADC * (1 + eps))

@@ -180,12 +180,19 @@ def design_error_checks(case_path, out, expected):
     keys = np.array([(0, f, m) for f in range(frames) for m in range(n_data)])
     rng = np.random.default_rng(2)
     original = dict(expected)
+    sim_log = os.path.join(out, "sim.log")
+    with open(sim_log, "w", encoding="ascii") as handle:
+        handle.write(f"MEASURED adc_first_clock {400 + float_rx.ADC_FIRST_CLOCK_PHASE}\n")
     for name, spread, passes in (("design_error_clean", 0.0, True), ("design_error_catches", 0.012, False)):
         rows = values.reshape(-1, wf.NUM_ACTIVE)
         rows = rows + spread * (rng.standard_normal(rows.shape) + 1j * rng.standard_normal(rows.shape))
         np.savez_compressed(os.path.join(out, "expected.npz"), **original, c0_float_keys=keys,
                             c0_float_values=rows)
         verdict(f"checker_{name}", (quiet(check.main, ["--case", limited, "--dir", out]) == 0) == passes)
+    with open(sim_log, "w", encoding="ascii") as handle:
+        handle.write(f"MEASURED adc_first_clock {401 + float_rx.ADC_FIRST_CLOCK_PHASE}\n")
+    verdict("checker_replay_phase", quiet(check.main, ["--case", limited, "--dir", out]) != 0)
+    os.remove(sim_log)
     np.savez_compressed(os.path.join(out, "expected.npz"), **original)
     verdict("checker_design_error_without_reference",
             quiet(check.main, ["--case", limited, "--dir", out]) != 0)
@@ -197,6 +204,26 @@ def float_checks():
     evm = float_rx.reference_evm(samples, case, expected)[0]
     print(f"MEASURED float_evm_noiseless_db {evm:.2f}")
     verdict("float_noiseless", evm <= -38)
+
+    # chain delay against the interface chapter's table, and a tone through the receiver's front
+    # end read at the sample instants of that chapter
+    n = np.arange(16 * 12000)
+    for centre, table in ((30e6, 217.48), (76.8e6, 216.79), (130e6, 209.16)):
+        tau, _, delay = float_rx.chain_delay(centre)
+        turns = []
+        for offset in (0.0, 20e3):
+            tone = centre + 0.3e6 + offset
+            r, _ = float_rx.baseband(100 * np.cos(2 * np.pi * tone / wf.FS_ADC * n), centre, 1)
+            k = np.arange(4000, 11000)
+            at = 16 * k + float_rx.sample_phase(1)
+            mixed = tone - wf.center_word(centre) * wf.FS_ADC / 2 ** 32
+            turns.append(np.mean(r[k] * np.exp(-2j * np.pi * mixed / wf.FS_ADC * at)))
+        measured = -np.angle(turns[1] * np.conj(turns[0])) / (2 * np.pi * 20e3) * wf.FS_ADC
+        tau_tone = float_rx.chain_delay(centre + 0.3e6 + 10e3)[0] + float_rx.HB_DELAY
+        print(f"MEASURED float_chain_delay {centre / 1e6:.1f} MHz D {delay:.2f} table {table:.2f}, "
+              f"tone group delay {measured:.2f} model {tau_tone:.2f} ADC samples, gain {abs(turns[0]) / 100:.4f}")
+        verdict(f"float_chain_delay_{centre / 1e6:.0f}", abs(delay - table) < 0.05
+                and abs(measured - tau_tone) < 0.1 and abs(abs(turns[0]) / 100 - 1) < 1e-3)
     case = cases.load(os.path.join(CASES, "top_offsets.json"))
     case["n_frames"] = 2
     samples, expected = gen.build(case)
