@@ -518,16 +518,26 @@ def reference(samples, case, expected):
         if not segs or carrier.get("retune"):
             continue
         symbols, _ = run_carrier(samples, carrier)
+        parts = [(symbols, segs, 0)]
 
-        # a restarted carrier detects S again, as the design does
+        # a restarted carrier detects S again, as the design does; each acquisition is aligned
+        # with its own segment, because the new one may go on at the very symbol where the old
+        # one stops
         restart = carrier.get("restart")
         if restart:
             again, _ = run_carrier(samples, carrier, restart_clock=restart["clock"])
-            symbols = [s for s in symbols if s.cycle < restart["clock"]] + again
-        res = check.check_carrier(carrier["id"], symbols, segs, carrier["sco_ppm"], clocks)
-        evm = 10 * np.log10(res.err / res.ref) if res.ref else np.inf
-        keys = np.array([a[:3] for a in res.aligned], dtype=np.int64).reshape(-1, 3)
-        values = np.array([a[3] for a in res.aligned], dtype=np.complex64).reshape(-1, wf.NUM_ACTIVE)
+            parts = [([s for s in symbols if s.cycle < restart["clock"]], segs[:1], 0), (again, segs[1:], 1)]
+        err = ref = 0.0
+        aligned = []
+        for found, part_segs, first in parts:
+            res = check.check_carrier(carrier["id"], found, part_segs, carrier["sco_ppm"], clocks)
+            err += res.err
+            ref += res.ref
+            aligned += [(seg_index + first, frame, index, values)
+                        for seg_index, frame, index, values in res.aligned]
+        evm = 10 * np.log10(err / ref) if ref else np.inf
+        keys = np.array([a[:3] for a in aligned], dtype=np.int64).reshape(-1, 3)
+        values = np.array([a[3] for a in aligned], dtype=np.complex64).reshape(-1, wf.NUM_ACTIVE)
         result[carrier["id"]] = (evm, keys, values)
     return result
 
