@@ -206,8 +206,27 @@ Double-precision receiver
 -------------------------
 
 The double-precision receiver (iwmodel.float_rx) is the reference of the
-0.3 dB margin and of the per-symbol figures of ``python -m iwmodel.compare``.
-It detects S, frames, checks R and runs the loops as the synchronization
+0.3 dB margin, of the design's own error and of the per-symbol figures of
+``python -m iwmodel.compare``.
+
+Its front end is the design's chain in double precision: the allpass stages of
+the carrier's plan with the coefficients of the front-end chapter, the NCO at
+the plan's word and the two DDC halfbands. It forms every sample at the ADC
+index that the interface chapter (Carrier sample timing) gives for the
+carrier, so its samples, and with them its detection and its windows, lie
+where the design's do. The ADC index of the vectors is fixed by the top-level
+testbench, which starts the replay so that the first adc.hex line is taken in
+a clock k with k mod 4 = 2. The testbench prints that clock as MEASURED
+adc_first_clock, and the checker fails a case that is judged against the
+receiver when the clock has another phase. The NCO phase starts at an
+arbitrary point, which turns the stream by a constant and leaves the
+receiver's output unchanged. After a restart, stage 2 starts from zero state
+and the receiver detects from the first sample that the interface chapter
+makes valid, taking the case's restart clock as the clock of the restart. The
+receiver with exact timing and channel (iwmodel.ideal_rx) keeps an ideal
+linear-phase front end.
+
+The double-precision receiver detects S, frames, checks R and runs the loops as the synchronization
 chapter states, without the S check in track, the failure count and the loss
 of lock. It enters R's correction two symbols after R, the shortest
 delay that the chapter allows, so only D0 of the first frame after a

@@ -14,8 +14,8 @@ of the receiver can be matched with those of the design (data_start events).
 --front-end-models runs the double-precision receiver once more on the output
 of the bit-exact front-end and DDC models at each of the four decimation
 phases, and prints how close each comes to the design symbol by symbol. The
-interface chapter does not give a carrier's phase at the top level, so the
-closest phase points to the design's.
+receiver's own front end forms its samples at the phase that the interface
+chapter gives, so the closest phase should be that one.
 """
 import argparse
 import os
