@@ -17,10 +17,10 @@ Total
 
 The specification's EVM target is -38 dB without channel noise. The
 double-precision receiver model (dv/model/iwmodel/float_rx.py), which runs
-the same algorithm with unquantized arithmetic from the ADC on (the front end
-with the quantized coefficients of its chapter),
-reaches -44.1 dB on a flat channel with interpolation set 1 over three
-frames (``make test-model``). Its error falls from about -42 dB per symbol
+the same algorithm with unquantized arithmetic from the ADC on, with the
+quantized filter coefficients of the front-end chapter, reaches -44.3 dB on a
+flat channel with interpolation set 1 over three frames
+(``make test-model``). Its error falls from about -42 dB per symbol
 in the first frame, while the loops settle, to about -47 dB in the third.
 That error belongs to the algorithm and is not a budget item. It leaves
 -39.2 dB for the implementation. The stages are allocated about -42 dB

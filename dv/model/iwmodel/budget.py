@@ -8,7 +8,7 @@ from . import waveform as wf
 
 OCCUPIED_HZ = wf.NUM_ACTIVE * wf.SPACING
 TARGET_DB = -38.0
-ALGORITHM_DB = -44.1
+ALGORITHM_DB = -44.3
 # the stages together, as the Total section allocates them
 STAGES_DB = -42.0
 LEVEL_DBFS = -30.0
