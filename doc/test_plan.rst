@@ -321,6 +321,49 @@ and -37.42 dB. R's measurement is a phase slope that the echo pulls later,
 so a symbol interpolated as if placed from it sees the first path earlier
 than 16 samples.
 
+Before its front end followed the interface chapter, the receiver used an
+ideal linear-phase front end whose delay differed from the design's by a
+fraction of a sample. The table compares that receiver, the receiver with
+the chain, and the design on the case folders of ``make test-top-random``.
+The design error is the power of the design's output minus the receiver's,
+relative to the transmitted power, over every delivered data symbol.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Seed, carrier
+     - D0 of frame 0, ideal / chain / design
+     - Carrier EVM, ideal / chain / design
+     - Design error against ideal / chain
+   * - 186, carrier 1 (two-ray, set 1)
+     - -38.66 / -38.54 / -37.91 dB
+     - -42.04 / -41.73 / -40.84 dB
+     - -52.03 / -53.12 dB
+   * - 6, carrier 1 (two-ray, set 3)
+     - -37.42 / -37.42 / -36.68 dB
+     - -39.77 / -39.81 / -39.42 dB
+     - -52.50 / -52.91 dB
+   * - 6, carrier 2 (two-ray, set 1, 5.4 ppm)
+     - -38.59 / -38.77 / -38.56 dB
+     - -41.37 / -41.50 / -41.38 dB
+     - -54.96 / -55.55 dB
+   * - 6, carrier 3 (flat, set 3, 39.3 ppm)
+     - -33.68 / -33.61 / -33.43 dB
+     - -33.75 / -33.74 / -33.73 dB
+     - -52.82 / -54.28 dB
+   * - 80, carrier 2 (two-ray, set 0)
+     - -37.43 / -37.48 / -38.14 dB
+     - -39.71 / -39.79 / -40.10 dB
+     - -51.92 / -51.99 dB
+
+The design's D0 of frame 0 is closer to the receiver with the chain on every
+carrier (-55.59 against -52.54 dB on seed 186, -56.59 against -53.61 dB on
+carrier 2 of seed 6). The first data symbols of frame 0 on the two-ray
+channel remain 0.3 to 1.3 dB worse in the design than in the receiver, with
+a per-symbol design error of -45 to -56 dB, so that difference lies along
+the receiver's own error rather than in the sample placement.
+
 Corner cases of the requirements
 --------------------------------
 
