@@ -556,7 +556,7 @@ module iw_top_tb;
 
   // the first adc.hex line is taken in a clock k with k mod 4 = AdcFirstClockPhase, so that the
   // decimation phase of every carrier against the vectors is the one the model assumes
-  localparam int AdcFirstClockPhase = 2;
+  localparam longint AdcFirstClockPhase = 2;
 
   task automatic start_replay();
     for (int edges = 0; edges < 4; edges++) begin
