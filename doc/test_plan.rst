@@ -184,6 +184,27 @@ three of which (80, 115 and 144) are also in the CI list. Most of a case's
 time goes to the vector generation with the double-precision and ideal
 receivers (seed 2 simulates for 11 of its 43 s).
 
+A random carrier with channel noise is held to 0.3 dB over the
+double-precision receiver, the margin that the requirements give at 30 dB SNR.
+A carrier without channel noise is held instead to the design's own error. The
+power of the difference between the design's equalized output and that of the
+double-precision receiver, over the data subcarriers of every delivered
+symbol and relative to the transmitted power, must be at or below -42 dB, the
+share that the noise budget allocates to the stages together (Noise budget,
+Total). Without noise the receiver's own error is near -42 dB, so a design
+error of -51 dB, which adds 0.03 dB at 30 dB SNR, moves the EVM by 0.5 dB,
+and the margin would hold the design to less than its budget. A noiseless
+carrier without a sampling clock offset is also held to the noiseless target
+of -38 dB, on average and in every data symbol, on the flat and the two-ray
+channel. A noiseless carrier with an offset is held to its design error only,
+because the intercarrier interference of the offset alone exceeds the target
+above about 30 ppm (Noise budget, Limits of the budget). A retuned carrier has
+no double-precision reference, because that receiver follows one signal, so
+only a noiseless retuned carrier without an offset has a target (-38 dB). The
+checker prints the figures of a noiseless carrier in a MEASURED noiseless_rule
+line and the margin of a noisy one in a MEASURED evm_vs_float_db line, and
+run_group.sh repeats both per case.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 40 30
@@ -283,8 +304,27 @@ Double-precision receiver
 -------------------------
 
 The double-precision receiver (iwmodel.float_rx) is the reference of the
-0.3 dB margin and of the per-symbol figures of ``python -m iwmodel.compare``.
-It detects S, frames, checks R and runs the loops as the synchronization
+0.3 dB margin, of the design's own error and of the per-symbol figures of
+``python -m iwmodel.compare``.
+
+Its front end is the design's chain in double precision: the allpass stages of
+the carrier's plan with the coefficients of the front-end chapter, the NCO at
+the plan's word and the two DDC halfbands. It forms every sample at the ADC
+index that the interface chapter (Carrier sample timing) gives for the
+carrier, so its samples, and with them its detection and its windows, lie
+where the design's do. The ADC index of the vectors is fixed by the top-level
+testbench, which starts the replay so that the first adc.hex line is taken in
+a clock k with k mod 4 = 2. The testbench prints that clock as MEASURED
+adc_first_clock, and the checker fails a case that is judged against the
+receiver when the clock has another phase. The NCO phase starts at an
+arbitrary point, which turns the stream by a constant and leaves the
+receiver's output unchanged. After a restart, stage 2 starts from zero state
+and the receiver detects from the first sample that the interface chapter
+makes valid, taking the case's restart clock as the clock of the restart. The
+receiver with exact timing and channel (iwmodel.ideal_rx) keeps an ideal
+linear-phase front end.
+
+The double-precision receiver detects S, frames, checks R and runs the loops as the synchronization
 chapter states, without the S check in track, the failure count and the loss
 of lock. It enters R's correction two symbols after R, the shortest
 delay that the chapter allows, so only D0 of the first frame after a
@@ -378,6 +418,49 @@ carriers 0 and 1 of seed 6 with set 3, from -37.76 and -38.04 dB to -37.01
 and -37.42 dB. R's measurement is a phase slope that the echo pulls later,
 so a symbol interpolated as if placed from it sees the first path earlier
 than 16 samples.
+
+Before its front end followed the interface chapter, the receiver used an
+ideal linear-phase front end whose delay differed from the design's by a
+fraction of a sample. The table compares that receiver, the receiver with
+the chain, and the design on the case folders of ``make test-top-random``.
+The design error is the power of the design's output minus the receiver's,
+relative to the transmitted power, over every delivered data symbol.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Seed, carrier
+     - D0 of frame 0, ideal / chain / design
+     - Carrier EVM, ideal / chain / design
+     - Design error against ideal / chain
+   * - 186, carrier 1 (two-ray, set 1)
+     - -38.66 / -38.54 / -37.91 dB
+     - -42.04 / -41.73 / -40.84 dB
+     - -52.03 / -53.12 dB
+   * - 6, carrier 1 (two-ray, set 3)
+     - -37.42 / -37.42 / -36.68 dB
+     - -39.77 / -39.81 / -39.42 dB
+     - -52.50 / -52.91 dB
+   * - 6, carrier 2 (two-ray, set 1, 5.4 ppm)
+     - -38.59 / -38.77 / -38.56 dB
+     - -41.37 / -41.50 / -41.38 dB
+     - -54.96 / -55.55 dB
+   * - 6, carrier 3 (flat, set 3, 39.3 ppm)
+     - -33.68 / -33.61 / -33.43 dB
+     - -33.75 / -33.74 / -33.73 dB
+     - -52.82 / -54.28 dB
+   * - 80, carrier 2 (two-ray, set 0)
+     - -37.43 / -37.48 / -38.14 dB
+     - -39.71 / -39.79 / -40.10 dB
+     - -51.92 / -51.99 dB
+
+The design's D0 of frame 0 is closer to the receiver with the chain on every
+carrier (-55.59 against -52.54 dB on seed 186, -56.59 against -53.61 dB on
+carrier 2 of seed 6). The first data symbols of frame 0 on the two-ray
+channel remain 0.3 to 1.3 dB worse in the design than in the receiver, with
+a per-symbol design error of -45 to -56 dB, so that difference lies along
+the receiver's own error rather than in the sample placement.
 
 Corner cases of the requirements
 --------------------------------

@@ -190,6 +190,7 @@ class CarrierResult:
         self.gaps = 0
         self.beyond = 0
         self.symbol_evm = []
+        self.aligned = []
         self.switch_gaps = []
 
 
@@ -287,6 +288,7 @@ def check_carrier(cid, symbols, segs, sco_ppm, clocks):
         res.ref += power
         res.symbol_evm.append((10 * np.log10(max(err, 1e-30) / power), sym.frame, sym.index,
                                sym.cycle))
+        res.aligned.append((seg_index, frame, index, sym.values))
 
     # symbols of the last signal that should have left before the end
     if pos is not None and seg_index == len(segs) - 1:
@@ -382,6 +384,59 @@ def every_symbol_failures(cid, symbol_evm, limit):
             f"frame {frame} data index {index}"]
 
 
+def float_outputs(expected, cid):
+    """Equalized symbols of the double-precision receiver by (frame, data index), with their
+    segment, or None where gen did not store them."""
+    keys = expected.get(f"c{cid}_float_keys")
+    values = expected.get(f"c{cid}_float_values")
+    if keys is None or values is None:
+        return None
+    outputs = {}
+    for (seg_index, frame, index), row in zip(keys.reshape(-1, 3), values):
+        outputs.setdefault((int(frame), int(index)), []).append((int(seg_index), row))
+    return outputs
+
+
+def design_error(res, segs, outputs):
+    """Power of the design's output minus the double-precision receiver's over the data
+    resource elements of every delivered symbol, relative to the transmitted power, and the
+    delivered symbols that the receiver has no output for."""
+    err = power = 0.0
+    unmatched = []
+    for seg_index, frame, index, values in res.aligned:
+        found = outputs.get((frame, index), [])
+        rows = [row for s, row in found if s == seg_index] or [row for _, row in found]
+        if not rows:
+            unmatched.append((frame, index))
+            continue
+        seg = segs[seg_index]
+        data = ~seg["pilot"][index]
+        err += np.sum(np.abs(values[data] - rows[-1][data]) ** 2)
+        power += np.sum(np.abs(seg["values"][frame, index][data]) ** 2)
+    if power == 0:
+        return np.inf, unmatched
+    return 10 * np.log10(max(err, 1e-30) / power), unmatched
+
+
+def replay_phase_failures(folder):
+    """The double-precision receiver takes its samples where the design forms them only if the
+    testbench starts the replay in the clock phase that the receiver assumes."""
+    from . import float_rx
+    path = os.path.join(folder, "sim.log")
+    try:
+        with open(path, encoding="ascii", errors="replace") as handle:
+            found = [line.split()[2] for line in handle if line.startswith("MEASURED adc_first_clock ")]
+    except OSError:
+        return [f"cannot read {path} for the clock of the first adc.hex line"]
+    if len(found) != 1 or not found[0].isdigit():
+        return ["no single MEASURED adc_first_clock line in sim.log"]
+    clock = int(found[0])
+    if clock % 4 != float_rx.ADC_FIRST_CLOCK_PHASE:
+        return [f"first adc.hex line taken in clock {clock}, the double-precision receiver "
+                f"assumes clock phase {float_rx.ADC_FIRST_CLOCK_PHASE} modulo 4"]
+    return []
+
+
 def count_between(a, b, n_data):
     return (b[0] * n_data + b[1]) - (a[0] * n_data + a[1])
 
@@ -404,6 +459,11 @@ def main(argv=None):
         return 1
     case_targets = case["targets"]
     clocks = int(expected["clocks"])
+    judged = ("float_margin_db", "design_error_db_max")
+    if any(key in {**case_targets, **c.get("targets", {})} for c in case["carriers"] for key in judged):
+        for failure in replay_phase_failures(args.dir):
+            print(f"RESULT replay_phase FAIL {failure}")
+            ok = False
     worst = None
     totals = {"carriers": 0, "lost": 0, "evm": -np.inf}
     symbols = split_symbols(rows)
@@ -510,6 +570,28 @@ def main(argv=None):
                 if not evm <= ref + targets["float_margin_db"]:
                     failures.append(f"EVM {evm:.2f} dB more than {targets['float_margin_db']} dB "
                                     f"above the double-precision {ref:.2f} dB")
+        # without channel noise the design's own error is held to the stages' share of the noise
+        # budget, and the noiseless target to the carrier and every symbol where it applies
+        if "design_error_db_max" in targets:
+            limit = targets["design_error_db_max"]
+            outputs = float_outputs(expected, cid)
+            if outputs is None:
+                failures.append("no double-precision receiver output in expected.npz")
+            elif not res.aligned:
+                failures.append("no delivered data symbol to compare with the double-precision receiver")
+            else:
+                own, unmatched = design_error(res, segs, outputs)
+                worst_symbol = max(res.symbol_evm)[0]
+                target = targets.get("evm_db_max")
+                applied = "" if target is None else f" (target {target})"
+                print(f"MEASURED noiseless_rule carrier {cid} evm {evm:.2f}{applied} worst_symbol "
+                      f"{worst_symbol:.2f}{applied} design_error {own:.2f} (limit {limit}) over "
+                      f"{len(res.aligned) - len(unmatched)} of {len(res.aligned)} symbols")
+                if unmatched:
+                    failures.append(f"{len(unmatched)} delivered symbols without a double-precision "
+                                    f"output, first frame {unmatched[0][0]} data index {unmatched[0][1]}")
+                if not own <= limit:
+                    failures.append(f"design error {own:.2f} dB above {limit} dB")
         references = [float(expected[k]) for k in (f"c{cid}_float_evm_db", f"c{cid}_ideal_evm_db")
                       if k in expected]
         if len(references) == 2:
