@@ -132,14 +132,6 @@ module iw_top_tb;
   longint adc_lines = 0;
   longint cycle = -1;
 
-  // clock count of the interface chapter's carrier sample timing, for the edge to come
-  longint sample_clock = 0;
-
-  always_ff @(posedge clk_i) begin
-    if (int_rst) sample_clock <= 0;
-    else sample_clock <= sample_clock + 1;
-  end
-
   // cycle is the adc.hex line on the port, and it keeps counting after the file ends
   always_ff @(posedge clk_i) begin
     logic [AdcLanes*AdcW-1:0] word;
@@ -150,7 +142,6 @@ module iw_top_tb;
           clock_k + 2
       );
     if (adc_run) begin
-      if (cycle == -1) $display("MEASURED adc_line0_clock %0d", int_rst ? -1 : sample_clock + 1);
       cycle <= cycle + 1;
       if (!adc_done) begin
         if ($fscanf(adc_fd, "%h\n", word) == 1) adc_data <= word;
