@@ -34,6 +34,13 @@ AMPLITUDE = 8 * 250.0
 OFFSET_TOL = 0.06
 OFFSET_TOL_NOISELESS = 0.002
 
+# strong-head rounds: dB of the data above S, two-ray channel, the four offsets, and the
+# candidates per carrier
+HEAD_ROUNDS = ((15.0, False, (-3.85, -1.05, 1.75, 2.45)), (20.0, False, (-3.15, -0.35, 0.35, 3.85)),
+               (23.0, False, (-2.45, -1.75, 1.05, 3.15)), (15.0, True, (-2.45, -0.35, 1.05, 3.85)),
+               (20.0, True, (-3.85, -1.75, 0.35, 3.15)), (23.0, True, (-3.15, -1.05, 1.75, 2.45)))
+STRONG_CANDIDATES = 32
+
 
 def prbs(length):
     w = np.ones(length + 11, dtype=np.int64)
@@ -186,6 +193,47 @@ def cut_carriers(seed, count, samples, n_data):
     return chosen
 
 
+def strong_head_carriers(seed, samples, n_data):
+    """Noiseless carriers, flat and two-ray, whose first S follows data 15, 20 and 23 dB stronger
+    than S.
+
+    The run of such an S opens late on the slope, where P still holds products of the strong
+    data with S. For every level and offset the candidate whose P at the first sample of its
+    run is turned furthest from the true angle is kept, so the start value of the filtered
+    correlation is tested where it is furthest off.
+    """
+    threshold = 0x6000 / 65536.0
+    rounds = []
+    for level, (head_db, two_ray, offsets) in enumerate(HEAD_ROUNDS):
+        row = []
+        for c, cfo in enumerate(offsets):
+            frac, _ = split(cfo)
+            best = None
+            for candidate in range(STRONG_CANDIDATES):
+                cand_seed = seed * 1000 + 100 + 100 * level + 32 * c + candidate
+                x, pre = carrier_signal(cand_seed, samples, cfo, None, 2, n_data, two_ray,
+                                        head_db=head_db)
+                runs = detector_runs(x, threshold)
+                if not runs:
+                    continue
+                first = runs[0][0]
+                r = x / 16.0
+                p = np.sum(r[first - 511:first + 1] * np.conj(r[first - 1023:first - 511]))
+                err = abs((np.angle(p) / np.pi - frac + 1.0) % 2.0 - 1.0)
+                if best is None or err > best[0]:
+                    best = (err, cand_seed, first - (pre + 1087))
+            if best is None:
+                raise SystemExit(f"no run among the candidates at {head_db} dB")
+            channel = "two-ray" if two_ray else "flat"
+            print(f"strong head: {head_db:.0f} dB {channel} carrier {c} seed {best[1]} "
+                  f"offset {cfo:.4f}, "
+                  f"run opens {-best[2]} samples before the centre, angle of P there "
+                  f"{best[0]:.4f} spacings off")
+            row.append((best[1], cfo, two_ray, head_db))
+        rounds.append(row)
+    return rounds
+
+
 def quantize(x):
     re = np.clip(np.round(x.real), -32768, 32767).astype(np.int64)
     im = np.clip(np.round(x.imag), -32768, 32767).astype(np.int64)
@@ -232,6 +280,9 @@ def main():
             plan.append([(args.seed * 1000 + index * 4 + c, cfo, snr, 2, 4, ray, limit, withhold,
                           heads[index][c])
                          for c, (cfo, snr, ray, limit, withhold) in enumerate(cfos)])
+        for row in strong_head_carriers(args.seed, samples, 4):
+            plan.append([(seed, cfo, None, 2, 4, two_ray, 3, -1, head_db)
+                         for seed, cfo, two_ray, head_db in row])
     elif args.mode == "restart":
         samples = 18 * SYM
         cfos = [(0.0, False), (1.5, False), (-2.5, True), (3.0, False)]
