@@ -569,7 +569,8 @@ sign-extended to 32 bits.
      - FRAC_OFFSET
      - RO
      - 0
-     - fractional frequency offset of the synchronizer, 16 bits, signed
+     - fractional frequency offset of the synchronizer, 16 bits, signed,
+       from the detection that started acquire (S checks in track leave it)
    * - 0x24
      - INT_OFFSET
      - RO

@@ -115,12 +115,16 @@ The detector compares the normalized correlation magnitude |P| / (E/2) with
 the threshold t = det_threshold / 65,536. The comparison is made without a
 divider on normalized values:
 
-#. k = bitlen(E) - 16, where bitlen is the position of the leading one plus
-   one.
+#. k = max(bitlen(E) - 16, 0), where bitlen is the position of the leading
+   one plus one and bitlen(0) = 0.
 #. E' = E >> k, P' = P >>> k per component.
 #. T = (E' x det_threshold) >> 16.
 #. Sample n is eligible when n >= 1,023, E >= 65,536, the older half holds
    enough energy, 8 E_old >= 3 E_new, and 4 (P'_re^2 + P'_im^2) >= T^2.
+
+For E < 65,536, including E = 0, k is 0, so E' = E and P' = P. Such a
+sample is never eligible, but an open run still filters its P' (plateau rule
+below). Because |P| <= E/2, P' fits 17 bits signed at every k.
 
 E_new is the energy of the newer 512 samples of E and E_old = E - E_new. When
 S follows silence, the older half holds less energy than the newer one while
@@ -227,7 +231,8 @@ run before it closed, so the rule binds only after a restart and after an
 abandoned run.
 
 For the fractional offset the run filters P' as it filters the power. With
-F = 64 P'[first] at the first sample of the run and
+F = P'[first] at the first sample of the run, one step of the filter from
+zero, and
 
 .. math::
 
@@ -250,8 +255,17 @@ data symbols of frame 0 of the noiseless two-ray carriers in
 -36.54 dB. The peak lies 72 samples after the plateau center, so the filter
 holds mostly plateau samples there. The products with R reach only its last
 8 samples, and the samples more than 136 samples before the peak, where P
-pairs S with the data before it, keep less than e^-2 of its weight. At 3 dB
-SNR the filtered value spreads no more than a sum over the run would.
+pairs S with the data before it, keep less than e^-2 of the filter's weight
+together. At 3 dB SNR the filtered value spreads no more than a sum over the
+run would.
+
+F starts one step from zero, so the first sample of the run counts no more
+than any other. When the data before S is much stronger than S, the run
+opens late on the slope, as described above, where P still holds products of
+that data with S and its angle can be 0.06 spacings off. A start at
+64 P'[first], the weight of a whole filter length, still counted as three to
+six samples at the peak, and noiseless two-ray carriers after data 15 dB
+stronger came up to 0.0021 spacings off in ``make test-sync-unit``.
 
 Hold-off
 ~~~~~~~~
@@ -299,11 +313,13 @@ Fractional offset
 ~~~~~~~~~~~~~~~~~
 
 The angle theta of the run's F at the peak is taken by a 16-iteration vectoring
-CORDIC shared by the four carriers. Each iteration takes two clocks, the
-variable shift in the first and the additions in the second, so theta is
-ready 34 clocks after the CORDIC takes a request. Requests of several
-carriers are taken in turn, which delays the last of four by at most 105
-clocks more. A detection places the framer at position age + 87, and the age
+CORDIC shared by the four carriers. Only a detection in search sends a
+request, and theta is stored only while the carrier is in acquire, so a
+result that arrives after a restart is dropped. Each iteration takes two
+clocks, the variable shift in the first and the additions in the second, so
+theta is ready 34 clocks after the CORDIC takes a request. Requests of
+several carriers are taken in turn, which delays the last of four by at most
+105 clocks more. A detection places the framer at position age + 87, and the age
 n - c of a detection is below 800 samples, so more than 260 samples (1,040
 clocks) remain before R's period starts. theta is in units of 2^-16 turn,
 and the fractional offset is theta / 32,768 subcarrier spacings, unambiguous
@@ -432,7 +448,9 @@ S check. While the framer is in the S period of frame 1 or later, a run that
 closes as a detection at sample n with age a = n - c passes the check when
 abs(p - 63 - a) <= 96, where p is the framer position of sample n - 1,024.
 The check fails when no run passed by p = 1,135. A pass pulses
-frame_detected.
+frame_detected. The F of a passing run is not sent to the CORDIC, so theta,
+frac_offset and W_frac keep the values of the detection that started
+acquire, and in track only the frequency loop follows the offset.
 
 R check. R passes when candidate 0 wins the integer offset search with the
 margin. R fails when it loses, and also when no result for R has arrived by
@@ -647,7 +665,8 @@ Status
    * - state
      - off, search, acquire or track
    * - frac_offset
-     - theta of the last detection, 2^-15 spacing
+     - theta of the detection that started acquire (S checks in track leave
+       it), 2^-15 spacing
    * - int_offset
      - bin shift q
    * - freq_loop
