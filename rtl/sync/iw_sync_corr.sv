@@ -576,11 +576,13 @@ module iw_sync_corr
     s12_frac_im_q       <= s11_frac_im_q;
     s12_frac_step_re_q  <= RunAccW'(s11_p_re_q) - (s11_frac_re_q >>> SmoothShift);
     s12_frac_step_im_q  <= RunAccW'(s11_p_im_q) - (s11_frac_im_q >>> SmoothShift);
-    s12_frac_first_re_q <= RunAccW'(s11_p_re_q) <<< SmoothShift;
-    s12_frac_first_im_q <= RunAccW'(s11_p_im_q) <<< SmoothShift;
+    s12_frac_first_re_q <= RunAccW'(s11_p_re_q);
+    s12_frac_first_im_q <= RunAccW'(s11_p_im_q);
   end
 
-  // the filter opens at half the first power, near where it would stand on a rising slope
+  // The power filter opens at half the first power, near where it would stand on a rising slope.
+  // The correlation filter opens one step from zero, because a run that opens late still pairs S
+  // with the data before it in its first P.
   assign smooth_next  = s12_open_q ? (s12_power_q >> 1) : s12_smooth_q + s12_step_q;
   assign frac_re_next = s12_open_q ? s12_frac_first_re_q : s12_frac_re_q + s12_frac_step_re_q;
   assign frac_im_next = s12_open_q ? s12_frac_first_im_q : s12_frac_im_q + s12_frac_step_im_q;
