@@ -303,11 +303,16 @@ useful part, until R's measurement moves it. The earliest trials are 55 and
 58 samples early, which leaves R's window 95 to 98 samples before its
 useful part.
 
-The directed unit test places R from 38 to 41 samples before its useful
-part, so D0 lies 22 to 25 samples before its useful part, clear of the next
-symbol and inside the range where interpolation set 1 reaches -41 dB or
-better on a flat channel (-51.5 dB at 16 and at 24 samples, -52.8 dB at 28,
--45.9 dB at 32 and -36.9 dB at 40, from scripts/gen_chest_tables.py).
+On the carriers whose S follows data of equal power, ``make test-sync-unit``
+places R from 38 to 41 samples before its useful part, so D0 lies 22 to 25
+samples before its useful part, clear of the next symbol and inside the
+range where interpolation set 1 reaches -41 dB or better on a flat channel
+(-51.5 dB at 16 and at 24 samples, -52.8 dB at 28, -45.9 dB at 32 and
+-36.9 dB at 40, from scripts/gen_chest_tables.py). After data 10 to 23 dB
+stronger than S, the same test places R 30 to 41 samples before its useful
+part on the flat channel and 15 to 42 samples on the two-ray channel, where
+D0's window then starts up to 1 sample into its useful part until R's
+measurement moves it.
 
 Fractional offset
 ~~~~~~~~~~~~~~~~~
@@ -723,12 +728,15 @@ error of e spacings, 10 dB under the -38 dB EVM target.
        track, derotation within 1.31 LSB in magnitude, a missing R result in
        acquire and in track, failure limits 0, 1 and 2
      - ``make test-sync-unit``
-     - 20 of 20 carriers
-   * - total offset of the seven carriers without noise within 0.002
-       spacings, three of them after data 10 to 23 dB stronger than S
+     - 44 of 44 carriers
+   * - total offset of the 31 carriers without noise within 0.002 spacings,
+       27 of them after data 10 to 23 dB stronger than S and 12 of these on
+       the two-ray channel, 24 of them chosen from 32 seeds each as the one
+       whose P at the first sample of the run is furthest off
      - ``make test-sync-unit``
-     - largest error 0.0010 spacings (0.0098 with a sum of P' over the
-       whole run)
+     - largest error 0.0013 spacings (0.0021 and 2 of 31 over the bound
+       with F started at 64 P'[first], 0.0098 on the first seven with a sum
+       of P' over the whole run)
    * - the 16-sample step before D0, one 8-sample step after the first R
        correction, then eight single slips after a second 8-sample R
        correction a period later, on S and on R, with win_offset following
@@ -740,8 +748,8 @@ error of e spacings, 10 dB under the -38 dB EVM target.
      - ``make test-sync-detect``
      - 100.00 % (400 of 400); R's window 1.8 samples late on average, from
        63 samples early to 30 late, and 20 of 400 more than 24 samples
-       late; total offset at most 0.0352 spacings off (0.0401 with a sum of
-       P' over the whole run)
+       late; total offset at most 0.0353 spacings off (0.0352 with F started
+       at 64 P'[first], 0.0401 with a sum of P' over the whole run)
    * - the detection rule in double precision: noiseless after data on the
        frames of 100 case seeds and after silence, no center more than 24
        samples late; at 3 dB SNR after data and after silence, 200 trials
@@ -767,7 +775,7 @@ error of e spacings, 10 dB under the -38 dB EVM target.
        slips; the S check passes after the slip, and the correlator finds
        every centre at the same sample in both runs
      - ``make test-sync-slip-on-s``
-     - 18 carriers with a slip at S, 54 centres equal
+     - 42 carriers with a slip at S, 126 centres equal
    * - a restart of each carrier in the clock in which the first sample of
        its data symbol D1, D2 or D3 reaches the output; data_start in that
        clock, no sample on sym_o, no later data_start of the old epoch, and a
