@@ -115,12 +115,16 @@ The detector compares the normalized correlation magnitude |P| / (E/2) with
 the threshold t = det_threshold / 65,536. The comparison is made without a
 divider on normalized values:
 
-#. k = bitlen(E) - 16, where bitlen is the position of the leading one plus
-   one.
+#. k = max(bitlen(E) - 16, 0), where bitlen is the position of the leading
+   one plus one and bitlen(0) = 0.
 #. E' = E >> k, P' = P >>> k per component.
 #. T = (E' x det_threshold) >> 16.
 #. Sample n is eligible when n >= 1,023, E >= 65,536, the older half holds
    enough energy, 8 E_old >= 3 E_new, and 4 (P'_re^2 + P'_im^2) >= T^2.
+
+For E < 65,536, including E = 0, k is 0, so E' = E and P' = P. Such a
+sample is never eligible, but an open run still filters its P' (plateau rule
+below). Because |P| <= E/2, P' fits 17 bits signed at every k.
 
 E_new is the energy of the newer 512 samples of E and E_old = E - E_new. When
 S follows silence, the older half holds less energy than the newer one while
@@ -227,7 +231,8 @@ run before it closed, so the rule binds only after a restart and after an
 abandoned run.
 
 For the fractional offset the run filters P' as it filters the power. With
-F = 64 P'[first] at the first sample of the run and
+F = P'[first] at the first sample of the run, one step of the filter from
+zero, and
 
 .. math::
 
@@ -250,8 +255,17 @@ data symbols of frame 0 of the noiseless two-ray carriers in
 -36.54 dB. The peak lies 72 samples after the plateau center, so the filter
 holds mostly plateau samples there. The products with R reach only its last
 8 samples, and the samples more than 136 samples before the peak, where P
-pairs S with the data before it, keep less than e^-2 of its weight. At 3 dB
-SNR the filtered value spreads no more than a sum over the run would.
+pairs S with the data before it, keep less than e^-2 of the filter's weight
+together. At 3 dB SNR the filtered value spreads no more than a sum over the
+run would.
+
+F starts one step from zero, so the first sample of the run counts no more
+than any other. When the data before S is much stronger than S, the run
+opens late on the slope, as described above, where P still holds products of
+that data with S and its angle can be 0.06 spacings off. A start at
+64 P'[first], the weight of a whole filter length, still counted as three to
+six samples at the peak, and noiseless two-ray carriers after data 15 dB
+stronger came up to 0.0021 spacings off in ``make test-sync-unit``.
 
 Hold-off
 ~~~~~~~~
@@ -289,21 +303,28 @@ useful part, until R's measurement moves it. The earliest trials are 55 and
 58 samples early, which leaves R's window 95 to 98 samples before its
 useful part.
 
-The directed unit test places R from 38 to 41 samples before its useful
-part, so D0 lies 22 to 25 samples before its useful part, clear of the next
-symbol and inside the range where interpolation set 1 reaches -41 dB or
-better on a flat channel (-51.5 dB at 16 and at 24 samples, -52.8 dB at 28,
--45.9 dB at 32 and -36.9 dB at 40, from scripts/gen_chest_tables.py).
+On the carriers whose S follows data of equal power, ``make test-sync-unit``
+places R from 38 to 41 samples before its useful part, so D0 lies 22 to 25
+samples before its useful part, clear of the next symbol and inside the
+range where interpolation set 1 reaches -41 dB or better on a flat channel
+(-51.5 dB at 16 and at 24 samples, -52.8 dB at 28, -45.9 dB at 32 and
+-36.9 dB at 40, from scripts/gen_chest_tables.py). After data 10 to 23 dB
+stronger than S, the same test places R 30 to 41 samples before its useful
+part on the flat channel and 15 to 42 samples on the two-ray channel, where
+D0's window then starts up to 1 sample into its useful part until R's
+measurement moves it.
 
 Fractional offset
 ~~~~~~~~~~~~~~~~~
 
 The angle theta of the run's F at the peak is taken by a 16-iteration vectoring
-CORDIC shared by the four carriers. Each iteration takes two clocks, the
-variable shift in the first and the additions in the second, so theta is
-ready 34 clocks after the CORDIC takes a request. Requests of several
-carriers are taken in turn, which delays the last of four by at most 105
-clocks more. A detection places the framer at position age + 87, and the age
+CORDIC shared by the four carriers. Only a detection in search sends a
+request, and theta is stored only while the carrier is in acquire, so a
+result that arrives after a restart is dropped. Each iteration takes two
+clocks, the variable shift in the first and the additions in the second, so
+theta is ready 34 clocks after the CORDIC takes a request. Requests of
+several carriers are taken in turn, which delays the last of four by at most
+105 clocks more. A detection places the framer at position age + 87, and the age
 n - c of a detection is below 800 samples, so more than 260 samples (1,040
 clocks) remain before R's period starts. theta is in units of 2^-16 turn,
 and the fractional offset is theta / 32,768 subcarrier spacings, unambiguous
@@ -432,7 +453,9 @@ S check. While the framer is in the S period of frame 1 or later, a run that
 closes as a detection at sample n with age a = n - c passes the check when
 abs(p - 63 - a) <= 96, where p is the framer position of sample n - 1,024.
 The check fails when no run passed by p = 1,135. A pass pulses
-frame_detected.
+frame_detected. The F of a passing run is not sent to the CORDIC, so theta,
+frac_offset and W_frac keep the values of the detection that started
+acquire, and in track only the frequency loop follows the offset.
 
 R check. R passes when candidate 0 wins the integer offset search with the
 margin. R fails when it loses, and also when no result for R has arrived by
@@ -647,7 +670,8 @@ Status
    * - state
      - off, search, acquire or track
    * - frac_offset
-     - theta of the last detection, 2^-15 spacing
+     - theta of the detection that started acquire (S checks in track leave
+       it), 2^-15 spacing
    * - int_offset
      - bin shift q
    * - freq_loop
@@ -704,12 +728,15 @@ error of e spacings, 10 dB under the -38 dB EVM target.
        track, derotation within 1.31 LSB in magnitude, a missing R result in
        acquire and in track, failure limits 0, 1 and 2
      - ``make test-sync-unit``
-     - 20 of 20 carriers
-   * - total offset of the seven carriers without noise within 0.002
-       spacings, three of them after data 10 to 23 dB stronger than S
+     - 44 of 44 carriers
+   * - total offset of the 31 carriers without noise within 0.002 spacings,
+       27 of them after data 10 to 23 dB stronger than S and 12 of these on
+       the two-ray channel, 24 of them chosen from 32 seeds each as the one
+       whose P at the first sample of the run is furthest off
      - ``make test-sync-unit``
-     - largest error 0.0010 spacings (0.0098 with a sum of P' over the
-       whole run)
+     - largest error 0.0013 spacings (0.0021 and 2 of 31 over the bound
+       with F started at 64 P'[first], 0.0098 on the first seven with a sum
+       of P' over the whole run)
    * - the 16-sample step before D0, one 8-sample step after the first R
        correction, then eight single slips after a second 8-sample R
        correction a period later, on S and on R, with win_offset following
@@ -721,8 +748,8 @@ error of e spacings, 10 dB under the -38 dB EVM target.
      - ``make test-sync-detect``
      - 100.00 % (400 of 400); R's window 1.8 samples late on average, from
        63 samples early to 30 late, and 20 of 400 more than 24 samples
-       late; total offset at most 0.0352 spacings off (0.0401 with a sum of
-       P' over the whole run)
+       late; total offset at most 0.0353 spacings off (0.0352 with F started
+       at 64 P'[first], 0.0401 with a sum of P' over the whole run)
    * - the detection rule in double precision: noiseless after data on the
        frames of 100 case seeds and after silence, no center more than 24
        samples late; at 3 dB SNR after data and after silence, 200 trials
@@ -748,7 +775,7 @@ error of e spacings, 10 dB under the -38 dB EVM target.
        slips; the S check passes after the slip, and the correlator finds
        every centre at the same sample in both runs
      - ``make test-sync-slip-on-s``
-     - 18 carriers with a slip at S, 54 centres equal
+     - 42 carriers with a slip at S, 126 centres equal
    * - a restart of each carrier in the clock in which the first sample of
        its data symbol D1, D2 or D3 reaches the output; data_start in that
        clock, no sample on sym_o, no later data_start of the old epoch, and a
