@@ -287,6 +287,76 @@ the last column says otherwise.
      - ``make synth-unit SYN_UNIT=fe``, ``make fe-filters``,
        ``make test-fe-alias``, ``make test-fe-alias-chain`` and the fe
        proofs of ``make formal``
+   * - DR23
+     - The APB response was combinational. pslverr_o came from penable_i
+       through two gates and missed setup by 0.623 ns in the timing of the
+       whole netlist, prdata_o was the read multiplexer addressed by paddr_i,
+       and pready_o followed rst_ni.
+     - medium
+     - The read word and the error response are sampled at the edge that
+       ends the setup phase and held through the access phase, and pready_o
+       is a flop that rises in the first clock after the internal reset.
+       Writes and clears act when the transfer completes. Reviewed again
+       (M rows below).
+     - ``make test-csr``, ``make test-top-regs``, ``make test-top-reset``,
+       ``make gate-x-csr``, and the count of paths from input to output
+       ports in ``make synth-unit`` and ``make synth``
+   * - DR24
+     - The iw_fft netlist, started from unknown state, gave unknown bits on
+       13 bins of carrier 1's first symbol, one every 64 clocks. The word
+       was the last place of stage 7's four-word delay, which has no reset
+       and which the RTL does not use in the first half of a block. The
+       and-or-invert cells of one select take it both direct and inverted,
+       so the gate simulation gives X where the logic gives a value.
+     - low
+     - A pessimism of the gate simulation, not a design fault. The
+       butterflies now write zeros into their delays on idle clocks, so no
+       word from before the first symbol remains.
+     - ``make gate-fft`` (one whole symbol of each of the four carriers)
+   * - DR25
+     - A valid output that depends on a RAM word never written since reset
+       goes unseen in the two-state RTL simulation, whose arrays start with
+       random values that the model cannot predict but that may by chance
+       be harmless.
+     - medium
+     - The RAM simulation models read such a word as fresh pseudo-random bits
+       under the plusarg +iw_ram_unwritten and count the reads. Every unit
+       test with a RAM, a four-carrier top-level case and the 64-frame case
+       run in that mode and compare with the model.
+     - ``make test-ram-check`` and the ``-unwritten`` targets of the test plan
+   * - DR26
+     - D0 to D2 of frame 0 on noiseless two-ray carriers reached only -36.48
+       to -37.44 dB (random seed 6, carriers 0 and 1), gaining about 2 dB in
+       each frame. The detector summed the correlation over the whole run,
+       including its trailing slope where the second half of S meets the
+       start of R, so the starting frequency was 0.005 spacings off in every
+       frame and the frequency loop needed several frames to remove it.
+     - high
+     - The correlation is filtered like the power and taken at the smoothed
+       peak. Reviewed again (M rows below).
+     - ``make test-sync-unit`` (0.002 spacings on noiseless carriers),
+       ``make test-top-random``, ``make test-top-random-more``
+   * - DR27
+     - The interface gave no decimation phase of a carrier, so the
+       double-precision receiver ran an ideal front end whose delay differed
+       by a fraction of a sample. Before R's correction its windows could lie
+       one sample from the design's, and D0 of a two-ray carrier then
+       differed by about 1.5 dB.
+     - medium
+     - The interface chapter states each carrier's sample instants, phase,
+       delay and validity after a restart (Carrier sample timing), and the
+       receiver forms its samples there with the chain's own response.
+     - ``make test-top-phase``, ``make test-model``, ``make test-top-random``
+   * - DR28
+     - The 0.3 dB margin to the double-precision receiver, given for 30 dB
+       SNR, was applied to noiseless random carriers, where it failed seeds
+       151 and 170 with a design error of about -51 dB.
+     - low
+     - A noiseless random carrier is held to -38 dB in every data symbol
+       when it has no clock offset, and to a design error within the noise
+       budget's share of the stages (Noise budget, Total). Noisy carriers
+       keep the 0.3 dB margin.
+     - ``make test-top-random``, ``make test-top-random-more``
 
 Review of the changes
 ---------------------
@@ -327,7 +397,9 @@ finding was then checked against the specification and the RTL.
      - None in the design. The first data symbol keeps 8 samples of margin
        at that bias, and a detection more than 24 samples late overlaps the
        next symbol (known issues).
-     - ``make test-sync-unit`` (R placed 38 to 41 samples early) and ``make test-sync-detect``
+     - ``make test-sync-unit`` (R placed 38 to 41 samples early after data of
+       equal power, 30 to 41 flat and 15 to 42 two-ray after stronger data)
+       and ``make test-sync-detect``
    * - F3
      - If R's tag carried the raised offset, the rotation between R's pilots
        and D0 to D2 would be 16 samples wrong.
@@ -912,3 +984,89 @@ the front-end chapter and the proofs, not against the RTL line by line.
      - None needed. Only windows placed after a detection and before the
        first R's correction are marked.
      - ``make test-top-sco-floor``
+
+Eighth review: APB response, carrier sample timing, offset filter
+-----------------------------------------------------------------
+
+Four rules changed after the seventh review: the registered APB response
+(DR23), the carriers' sample timing (DR27), the fractional offset from the
+filtered correlation (DR26) and the zeros written into the transform's delays
+(DR24). One reviewer read only the requirements and the changed chapters, and
+worked cases through them with a numerical model of the detection of its own.
+Its figures are those of that model. Each finding was then checked against the
+specification and against the RTL of the correlator (iw_sync_corr) and of the
+transform delays (iw_fft_delay).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - M1
+     - Noiseless S after data 15 dB stronger, two-ray channel. The run opens
+       about 100 samples before the plateau centre, where P still holds
+       products of the data with S. F started at 64 P'[first] weighed 3 to 6
+       samples at the peak, and the offset came out 0.0020 and 0.0021
+       spacings off against the 0.002 bound of noiseless carriers.
+     - low
+     - F starts one step from zero (F = P'[first]). The worst error over 31
+       noiseless unit carriers is now 0.0013 spacings, and detection at 3 dB
+       is unchanged (400 of 400).
+     - ``make test-sync-unit`` (carriers after data 15, 20 and 23 dB
+       stronger, flat and two-ray), ``make test-sync-detect``
+   * - M2
+     - The flags of a RAM delay are read from words not yet written in the
+       first L clocks after reset, and the chapter did not say what keeps them
+       from starting a symbol.
+     - medium
+     - None in the design. The flags of a RAM delay are held low until every
+       word of it has been written once after reset, which the transform
+       chapter now states. With that hold removed on a copy of the RTL,
+       ``make test-fft-transform-unwritten`` lost symbols.
+     - ``make test-fft-transform-unwritten`` and the other fft
+       ``-unwritten`` targets
+   * - M3
+     - The chapter did not say whether a passed S check in track turns its
+       filtered correlation into a new theta, which would change FRAC_OFFSET
+       and count the frequency loop's correction twice.
+     - low
+     - None in the design. Only a detection in search is vectored, and
+       theta, FRAC_OFFSET and W_frac keep the values of the detection that
+       started the acquisition. The synchronization chapter and the
+       FRAC_OFFSET row now say so.
+     - none, the random cases print FRAC_OFFSET after the last frame but do
+       not compare it
+   * - M4
+     - The filter runs over samples that are not eligible, where E can be
+       below 2^15, and the shift k = bitlen(E) - 16 was undefined there.
+     - low
+     - None in the design. The shift is clamped at zero, with bitlen(0) = 0,
+       so P' = P for such samples, and |P| <= E/2 keeps it within 17 bits.
+       The chapter now says so.
+     - none, no test was written for a run over samples of low energy
+   * - M5
+     - The response table gave pready_o high in every setup phase, against
+       the Reset section for a setup phase in the internal reset or the clock
+       after it.
+     - low
+     - The table now refers to the Reset section, which decides.
+     - ``make test-csr``
+   * - M6
+     - The sample index j of the carrier sample timing counts slots from
+       reset, while the synchronization chapter's sample indices count valid
+       samples from a restart, so a model could place the hold-off about 163
+       samples wrong.
+     - low
+     - The interface chapter now says which count each index is.
+     - ``make test-top-phase``, ``make test-model``
+
+The reviewer found no fault in the APB timing. It checked reset in the setup
+phase, in the access phase and in the access clock, an access in the first and
+second clock after the internal reset, a write followed by a read, a clear
+meeting an increment and an update at the edge that ends a read's setup phase.
+It recomputed N_c(j), the decimation phases, the validity bound of 650 to 653
+clocks, the NCO phase and the delay table, and found them right.
