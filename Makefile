@@ -44,6 +44,7 @@ lint:
 elab:
 	mkdir -p $(BUILD)/elab
 	cd $(BUILD)/elab && $(YOSYS) -q -c $(IW_ROOT)/syn/elab.tcl
+	python3 $(IW_ROOT)/syn/ram_check.py --label elab --storage $(BUILD)/elab/storage.json
 
 test: pyenv
 	$(PY) $(IW_ROOT)/scripts/run_tests.py --known $(IW_ROOT)/doc/known_issues.rst $(UNIT_TESTS) $(TOP_TESTS)

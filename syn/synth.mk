@@ -50,6 +50,7 @@ IW_UNITS = fe ddc sync fft chest eq csr
 syn_unit_results = $(SYN_BUILD)/unit_$(1)/orfs/results/ihp-sg13g2/iw_$(1)/$(1)
 
 synth: flow-home
+	@$(MAKE) --no-print-directory elab || { echo "RESULT synth FAIL elaboration or storage in flops"; exit 1; }
 	mkdir -p $(SYN_BUILD)/inputs
 	@for unit in $(IW_UNITS); do \
 	  dir=$(SYN_BUILD)/unit_$$unit; \
@@ -77,7 +78,7 @@ synth: flow-home
 	   echo "RESULT synth FAIL yosys on the top with black-box units"; exit 1)
 	@grep -E '^(MEASURED|RESULT)' $(SYN_BUILD)/top.log
 	@python3 $(IW_ROOT)/syn/units.py usage $(SYN_BUILD)/top/yosys.time "synth top own logic synthesis"
-	python3 $(IW_ROOT)/syn/ram_check.py $(SYN_TOP_RESULTS)/mem.json \
+	python3 $(IW_ROOT)/syn/ram_check.py --storage $(BUILD)/elab/storage.json $(SYN_TOP_RESULTS)/mem.json \
 	  $(foreach unit,$(IW_UNITS),$(call syn_unit_results,$(unit))/mem.json)
 	python3 $(IW_ROOT)/syn/units.py link $(SYN_BUILD)/iw_ofdm_rx_linked.v $(SYN_TOP_RESULTS)/1_2_yosys.v \
 	  $(foreach unit,$(IW_UNITS),$(call syn_unit_results,$(unit))/1_2_yosys.v)
@@ -195,10 +196,17 @@ synth-unit-netlist: flow-home
 synth-unit: synth-unit-netlist
 	@$(MAKE) --no-print-directory synth-unit-timing
 
-# the memory check and timing of make synth-unit again, on the netlist that it left
+# the memory and storage checks and the timing of make synth-unit again, on the netlist that it
+# left; the storage is that of the same snapshot elaborated by syn/elab.tcl
 .PHONY: synth-unit-timing
 synth-unit-timing: flow-home
 	@test -f $(SYN_UNIT_DIR)/inputs.sha256 || \
 	  (echo "RESULT synth-$(SYN_NAME) FAIL no finished netlist in $(SYN_UNIT_DIR)"; exit 1)
-	@python3 $(IW_ROOT)/syn/ram_check.py --unit $(SYN_UNIT) $(SYN_UNIT_DIR)/orfs/results/ihp-sg13g2/$(SYN_TOP)/$(SYN_NAME)/mem.json
+	@rm -rf $(SYN_UNIT_DIR)/elab && mkdir -p $(SYN_UNIT_DIR)/elab
+	@cd $(SYN_UNIT_DIR)/elab && IW_ROOT=$(SYN_UNIT_SRC) IW_ELAB_TOP=$(SYN_TOP) \
+	  IW_ELAB_FILELIST=$(SYN_UNIT_SRC)/unit.f IW_ELAB_PARAMS='$(SYN_PARAMS)' \
+	  $(YOSYS) -q -c $(IW_ROOT)/syn/elab.tcl > $(SYN_UNIT_DIR)/elab.log 2>&1 || \
+	  (tail -20 $(SYN_UNIT_DIR)/elab.log; echo "RESULT synth-$(SYN_NAME) FAIL elaboration"; exit 1)
+	@python3 $(IW_ROOT)/syn/ram_check.py --unit $(SYN_UNIT) --storage $(SYN_UNIT_DIR)/elab/storage.json \
+	  $(SYN_UNIT_DIR)/orfs/results/ihp-sg13g2/$(SYN_TOP)/$(SYN_NAME)/mem.json
 	@$(call iw_timing,$(SYN_UNIT_ORFS),synth,$(SYN_BUILD)/unit_$(SYN_NAME)_report.txt,$(SYN_BUILD)/unit_$(SYN_NAME)_timing.log,synth-$(SYN_NAME))
