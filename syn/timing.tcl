@@ -473,13 +473,97 @@ foreach group $rows {
   }
 }
 
+# Paths from an input port to an output port without a flop, before placement. The false path
+# of rst_ni is taken off first, because a reset that reaches an output without a flop is such a
+# path too. This comes last, since the exception is not put back. Paths through the clear pins
+# of flops are not timed (sta_preset_clear_arcs_enabled), so a reset into flops is not one.
+set through_pairs {}
+if {$stage == "synth"} {
+  if {[llength [get_ports -quiet rst_ni]] == 1} {
+    unset_path_exceptions -from [get_ports rst_ni]
+  }
+  if {$sta_preset_clear_arcs_enabled} {
+    fail "paths through preset and clear pins are enabled"
+  }
+
+  # no exception left that could hide a path between ports
+  set sdc_file $::env(IW_REPORT).through.sdc
+  write_sdc -no_timestamp $sdc_file
+  set sdc [open $sdc_file]
+  set commands [split [string map [list "\\\n" " "] [read $sdc]] "\n"]
+  close $sdc
+  foreach line $commands {
+    if {[regexp {^set_(disable_timing|false_path|multicycle_path|max_delay|min_delay)} $line]
+        && ![regexp {^set_false_path\s+-from\s} $line]
+        || [regexp {^set_false_path} $line]
+        && [regexp {get_ports|get_pins|get_nets|through|-to\M|_to\M} $line]} {
+      fail "exception left for the port-to-port check: $line"
+    }
+  }
+
+  set limit 1000
+  set ends [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] -unconstrained \
+    -path_delay max -scenes $slow -group_path_count 100000000 -endpoint_path_count $limit \
+    -unique_paths_to_endpoint -sort_by_slack]
+  array set pair_seen {}
+  array set paths_per_end {}
+  set through_inputs {}
+  set through_outputs {}
+  set worst_through ""
+  foreach path_end $ends {
+    set path [$path_end path]
+    set end_name [get_full_name [$path pin]]
+    set start_name [get_full_name [[$path start_path] pin]]
+    incr paths_per_end($end_name)
+    if {[info exists pair_seen($start_name,$end_name)]} {
+      continue
+    }
+    set pair_seen($start_name,$end_name) 1
+    lappend through_pairs [list [$path_end slack] [$path arrival] $start_name $end_name]
+    lappend through_inputs $start_name
+    lappend through_outputs $end_name
+    if {$worst_through == ""} {
+      set worst_through "slack [ns [$path_end slack]] ns, delay [ns [$path arrival]] ns with\
+        the input delay, from $start_name to $end_name"
+    }
+  }
+  set saturated 0
+  foreach {end_name count} [array get paths_per_end] {
+    if {$count >= $limit} {
+      incr saturated
+    }
+  }
+  set through_inputs [lsort -unique $through_inputs]
+  set through_outputs [lsort -unique $through_outputs]
+  if {[llength $through_pairs] == 0} {
+    puts "MEASURED $stage $top port-to-port paths 0"
+  } else {
+    puts "MEASURED $stage $top port-to-port paths [llength $through_pairs]\
+      [expr {$saturated > 0 ? "or more " : ""}]input-output pairs, into\
+      [llength $through_outputs] outputs from [llength $through_inputs] inputs, worst\
+      $worst_through"
+  }
+  set report [open $::env(IW_REPORT) a]
+  puts $report ""
+  puts $report "port-to-port paths, the worst of each input-output pair: slack_ns delay_ns input output"
+  foreach entry $through_pairs {
+    lassign $entry slack arrival start_name end_name
+    puts $report "[ns $slack] [ns $arrival] $start_name $end_name"
+  }
+  close $report
+}
+
 set setup_failing [llength [lsearch -all -index 0 $failing_paths setup]]
 set hold_failing [llength [lsearch -all -index 0 $failing_paths hold]]
-if {$timing_ok} {
+set through_text [expr {[llength $through_pairs] > 0 ? \
+  ", [llength $through_pairs] port-to-port paths" : ""}]
+if {$timing_ok && [llength $through_pairs] == 0} {
   puts "RESULT $stage $top PASS no negative slack at 76.8 MHz"
 } elseif {[llength $failing_paths] > 0} {
   puts "RESULT $stage $top FAIL $setup_failing endpoints with negative setup slack at the slow\
-    corner, $hold_failing with negative hold slack at the fast corner"
+    corner, $hold_failing with negative hold slack at the fast corner$through_text"
+} elseif {$timing_ok} {
+  puts "RESULT $stage $top FAIL [llength $through_pairs] port-to-port paths"
 } else {
-  puts "RESULT $stage $top FAIL negative slack at the fast corner or in hold"
+  puts "RESULT $stage $top FAIL negative slack at the fast corner or in hold$through_text"
 }
