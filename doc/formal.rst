@@ -440,6 +440,27 @@ older symbols in flight, because the model keeps its gap flags by sequence
 number and does not clamp them. Helper properties tie the unit's gap marks to
 those flags.
 
+APB response
+------------
+
+formal-csr-response proves the whole iw_csr with all inputs free, unbounded,
+by 4-induction with smtbmc yices. The properties are written in the unit RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - err_with_ready_p
+     - pslverr_o is high only with pready_o high
+   * - data_with_ready_p
+     - prdata_o is zero unless pready_o is high
+   * - no_data_on_error_p
+     - prdata_o is zero while pslverr_o is high
+   * - set_beats_clear_p
+     - an interrupt cause of a clock stays set in IRQ_STATUS whatever a W1C
+       write of the same clock clears
+
 Output admission and reservation
 --------------------------------
 
@@ -701,6 +722,10 @@ all measured again in that run.
      - pass (induction)
      - 3
      - 2
+   * - formal-csr-response
+     - pass (induction)
+     - 7
+     - 3
    * - formal-eq-buffer-prove
      - pass (induction)
      - 2
