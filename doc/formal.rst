@@ -616,6 +616,9 @@ the earlier jobs of the run.
      - ``make test-formal-sva``, and restart_spacing_a,
        restart_bumps_epoch_a, epoch_only_on_restart_a and
        cfg_only_on_restart_a of the unit RTL in ``make test-csr``
+   * - err_with_ready_a, data_with_ready_a, no_data_on_error_a,
+       set_beats_clear_a (iw_csr)
+     - ``make test-csr``, ``make test-top-regs``
    * - reserve_conserved_a, reserve_per_symbol_a, desc_no_overflow_a,
        beat_admitted_a, last_on_symbol_end_a, v_in_order_a, symbol_order_a
        (iw_eq_buffer_prove)
