@@ -28,6 +28,7 @@ PEAK_AGE_MAX = 727
 NORM_BITS = 16
 SHIFT_LIMIT = 3
 START = 1 / 2
+FRAC_START = 64
 THRESHOLD = 0x6000 / 65536
 
 # a centre later than this lets the first data symbol's window overlap the next symbol
@@ -53,40 +54,48 @@ def sums(r):
 
 def norm_shift(e, scale):
     """Shift k of the RTL's normalization, with the samples scaled to 12-bit correlator units."""
-    energy = np.floor(e * scale ** 2).astype(np.int64)
-    bits = np.array([int(v).bit_length() for v in energy])
-    return np.maximum(bits - NORM_BITS, 0)
+    # the exponent of frexp is the bit length of an integer held exactly in a double
+    energy = np.floor(np.asarray(e) * scale ** 2)
+    return np.maximum(np.frexp(energy)[1] - NORM_BITS, 0)
 
 
-def smoothed_peak(p, first, close, shift=None, limit=SHIFT_LIMIT, start=START):
-    """Peak of |P|^2 smoothed by a first-order filter over the run's samples first to close - 1.
+def smoothed_peak(p, first, close, shift=None, limit=SHIFT_LIMIT, start=START, prime=None):
+    """Peak of |P|^2 smoothed by a first-order filter over the run's samples first to close - 1,
+    and F, the normalized P' filtered alike, at the peak.
 
     The filter starts at start times the first sample's power. With the shifts k of the RTL's
     normalization, |P|^2 is weighted as the RTL weighs it, with k - k_0 taken as the nearest end
-    of -limit to +limit.
+    of -limit to +limit. prime holds P' of the run's samples, P at each sample's own shift k.
     """
     power = np.abs(p[first:close]) ** 2
     if shift is not None:
         diff = shift[first:close] - shift[first]
         power = power * 4.0 ** (np.clip(diff, -limit, limit) - diff)
+    if prime is None:
+        prime = np.zeros(len(power), complex)
     smooth = power[0] * start
     best = smooth
     peak = first
+    frac = prime[0] * FRAC_START
+    kept = frac
     for offset in range(1, len(power)):
         smooth += (power[offset] - smooth) * SMOOTH
+        frac += prime[offset] - frac * SMOOTH
         if smooth > best:
-            best, peak = smooth, first + offset
-    return peak
+            best, peak, kept = smooth, first + offset, frac
+    return peak, kept
 
 
 def detect(r, restart=0, threshold=THRESHOLD, floor=None, centre="peak", scale=None,
-           limit=SHIFT_LIMIT, start=START):
+           limit=SHIFT_LIMIT, start=START, unit=TB_SCALE):
     """First detection after the carrier's restart at sample restart.
 
     Returns the estimated first useful sample of S and the fractional offset in spacings, or
     None. Samples before the restart count as zero. centre="middle" takes the middle of the
-    run instead of the smoothed peak, as the rule did before. With scale, the amplitude of one
-    unit of r in 12-bit correlator samples, the peak is weighted by the RTL's normalization shift.
+    run instead of the smoothed peak and the sum of the normalized P over the run's eligible
+    samples, as the rule did before. unit is the amplitude of one unit of r in 12-bit correlator
+    samples, which sets the shift k of P' for the fractional offset. With scale, which then
+    stands for unit, the peak is also weighted by the RTL's normalization shift.
     """
     r = np.where(np.arange(len(r)) < restart, 0, r)
     p, e, e_new = sums(r)
@@ -116,9 +125,10 @@ def detect(r, restart=0, threshold=THRESHOLD, floor=None, centre="peak", scale=N
                 if centre == "middle":
                     mid = first + ((last - first) >> 1)
                     return mid - CENTRE_TO_USEFUL, np.angle(total) / np.pi
-                peak = smoothed_peak(p, first, n, shift, limit, start)
+                prime = p[first:n] / 2.0 ** norm_shift(e[first:n], unit if scale is None else scale)
+                peak, frac = smoothed_peak(p, first, n, shift, limit, start, prime)
                 if n - peak <= PEAK_AGE_MAX:
-                    return peak - PEAK_LAG - CENTRE_TO_USEFUL, np.angle(total) / np.pi
+                    return peak - PEAK_LAG - CENTRE_TO_USEFUL, np.angle(frac) / np.pi
             first = None
         elif n - first == RUN_ABANDON:
             first = None

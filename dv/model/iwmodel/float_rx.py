@@ -25,6 +25,9 @@ DELAY_LIMIT = 128.0
 # an R that fails in acquire restarts the carrier about this many samples after R's window ends:
 # the framer's 1,024 samples, R's wait and transform, and the DDC settling
 RESTART_AFTER_R = 2048
+# one unit of the baseband in 12-bit correlator samples: the DDC gives 8 units, the correlator
+# drops 4 bits
+CORR_UNIT = 8 / 16
 
 
 # front end
@@ -269,7 +272,7 @@ class FloatRx:
 
     def acquire(self, r, restart):
         # the detection rule of the synchronization chapter
-        found = detection.detect(r, restart, self.threshold)
+        found = detection.detect(r, restart, self.threshold, unit=CORR_UNIT)
         self.windows = []
         if found is None:
             return None
