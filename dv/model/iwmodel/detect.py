@@ -28,7 +28,8 @@ PEAK_AGE_MAX = 727
 NORM_BITS = 16
 SHIFT_LIMIT = 3
 START = 1 / 2
-FRAC_START = 64
+# F starts one step of its filter from zero
+FRAC_START = 1
 THRESHOLD = 0x6000 / 65536
 
 # a centre later than this lets the first data symbol's window overlap the next symbol
