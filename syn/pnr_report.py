@@ -36,6 +36,35 @@ def figure(text, pattern, source):
     return value
 
 
+def clock_seconds(text):
+    parts = [float(part) for part in text.split(":")]
+    seconds = 0.0
+    for part in parts:
+        seconds = 60 * seconds + part
+    return seconds
+
+
+# each flow step's log ends with the line of its time command
+ELAPSED = re.compile(r"^Elapsed time: ([0-9:.]+)\[h:\]min:sec\. CPU time: user ([0-9.]+) sys ([0-9.]+) "
+                     r"\([0-9]+%\)\. Peak memory: ([0-9]+)KB\.$", re.MULTILINE)
+
+
+def step_times(logs):
+    steps = []
+    for log in sorted(logs.glob("[0-9]_*.log")):
+        if log.name.endswith(".tmp.log"):
+            continue
+        text = log.read_text(errors="replace")
+        found = ELAPSED.findall(text)
+        if len(found) != 1 or text.count("Elapsed time:") != 1:
+            raise Missing(f"no single time line in {log}")
+        wall, user, system, memory = found[0]
+        steps.append((log.stem, clock_seconds(wall), float(user) + float(system), int(memory)))
+    if not steps:
+        raise Missing(f"no step logs in {logs}")
+    return steps
+
+
 def main():
     layout, design, work, timing_path = sys.argv[1], sys.argv[2], Path(sys.argv[3]), Path(sys.argv[4])
     logs = work / "logs" / "ihp-sg13g2" / design / layout
@@ -51,6 +80,8 @@ def main():
                     timing, rf"^{check} {corner} worst slack (-?[0-9.]+) ns$", timing_path)
         routed = figure(timing, r"^routed nets ([0-9]+)$", timing_path)
         unrouted = figure(timing, r"^unrouted nets ([0-9]+)$", timing_path)
+
+        steps = step_times(logs)
 
         # the flow's own figures
         route_json = logs / "5_2_route.json"
@@ -74,6 +105,10 @@ def main():
         print(f"RESULT {name} FAIL {error}")
         return 1
 
+    for step, wall, cpu, memory in steps:
+        print(f"MEASURED {name} step {step} wall {wall / 60:.1f} min, processor {cpu / 60:.1f} min,"
+              f" peak {memory / 2**20:.2f} GB")
+    print(f"MEASURED {name} steps wall {sum(step[1] for step in steps) / 3600:.2f} h")
     for (check, corner), slack in slacks.items():
         print(f"MEASURED {name} {check} worst slack {corner} {slack:.3f} ns")
     print(f"MEASURED {name} flow worst slack setup {flow_setup:.3f} ns, hold {flow_hold:.3f} ns")
