@@ -33,6 +33,18 @@ Failing tests
        All but the pslverr_o endpoint have the setup slack that the layout
        flow's hold repair needs, and no hold buffer is placed before
        placement.
+   * - ``make pnr PNR_UNIT=eq`` fails
+     - Outside CI, first attempt. The layout of iw_eq (38,213 cells and one
+       macro) has every net routed (38,313), no router DRC violation and
+       setup slack of +0.217 ns at the slow corner and +3.012 ns at the fast
+       one, but hold fails at 7 data inputs of the output buffer's macro
+       (A_DIN, from the reliability register of iw_eq_mmse), by 0.130 ns at
+       the fast corner and 0.246 ns at the slow one, where the macro's hold
+       time is 0.34 ns. The flow's hold repair had left these paths at
+       +0.204 ns on global-route parasitics, and the detailed route lost
+       0.33 ns of it. The second attempt is to repair hold with a margin that
+       covers this loss for the macro inputs. All 7 endpoints have the setup
+       slack that such a repair needs (``make pnr-report PNR_UNIT=eq``).
    * - ``make synth-unit`` fails
      - Outside CI. Each unit meets setup at the slow corner, but fails hold
        at the fast corner before placement at its SRAM inputs and at its
