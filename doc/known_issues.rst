@@ -52,11 +52,11 @@ Failing tests
    * - ``make test-top-sco-sets`` fails
      - At ±50 ppm interpolation sets 0, 2 and 3 miss the 1 dB margin over
        the receiver with exact timing (synchronization chapter, Sampling
-       clock offset). Set 0 is 1.62 and 1.71 dB above it, set 2 1.21 and
-       1.08 dB and set 3 1.62 and 1.51 dB (+50 and -50 ppm). The
-       double-precision receiver is within 0.02 dB of the design in every
-       case, so the loss comes from the rows and not from their
-       implementation. It follows the noise gains of the sets, because the
+       clock offset). Set 0 is 1.51 and 1.51 dB above it, set 2 1.08 and
+       0.93 dB and set 3 1.50 and 1.37 dB (+50 and -50 ppm). On an earlier
+       landing the double-precision receiver was within 0.02 dB of the
+       design in every case, so the loss comes from the rows and not from
+       their implementation. It follows the noise gains of the sets, because the
        intercarrier interference on the pilots passes the rows like noise.
 
 Missed targets
@@ -153,7 +153,7 @@ Features not yet built or not yet run
      - ``make coverage`` measures the top-level cases only. The whole RTL is
        at 94.6 % of lines and 94.8 % of branches, and iw_ddc at 100 %, but
        iw_fe is at 86.9 % of lines and 83.8 % of branches and iw_fft at
-       88.5 % of branches. The uncovered iw_fe groups are functions that run
+       88.9 % of branches. The uncovered iw_fe groups are functions that run
        only at elaboration and that Verilator counts as lines (the digit,
        weight and mask functions of iw_fe_guard_mul and the bound functions
        of iw_fe_planner), the clear of the serial section (stage 1 is shared
@@ -252,8 +252,8 @@ These were found by tests, reviews and probes. None fails a test.
        framer by the interface chapter's definition, so it is not counted in
        CNT_DISCARD.
    * - Margin at ±50 ppm
-     - Set 1 is 0.79 to 0.85 dB above the receiver with exact timing
-       (``make test-top-sco-floor``), 0.15 dB inside the 1 dB margin. The
+     - Set 1 is 0.60 and 0.65 dB above the receiver with exact timing
+       (``make test-top-sco-floor``), 0.35 dB inside the 1 dB margin. The
        other sets miss it, as listed under failing tests.
    * - Echoes at the end of a set's range
      - With a -6 dB echo at the end of each set's range the noiseless
