@@ -16,23 +16,23 @@ Failing tests
    * - Test
      - Reason
    * - ``make synth`` fails
-     - Outside CI. The whole netlist (1,041,352 cells, 59,991 flops and 34
-       macros, every unit synthesized from this landing's RTL) is timed
-       before placement with an ideal clock. Setup at the slow corner fails
-       at one endpoint, pslverr_o from penable_i at -0.623 ns: the APB
-       error response passes a NAND3 and a minimum-size NOR2B that drives
-       the output port, inside the 4.95 ns that the two port delays leave.
-       Driving pslverr_o from a flop, which APB4 allows because the
-       response is sampled only in the last cycle of an access, would remove
-       the path; it was not built. Every other endpoint meets, the worst
-       inside a unit being iw_chest's turn-back multiply (+0.400 ns) and
-       the worst between two units +4.409 ns (iw_eq to iw_csr). Hold at the fast corner fails at
-       1,792 endpoints: SRAM data and enable inputs driven straight from
-       flops (down to -0.373 ns against the macros' 0.38 ns hold time) and
-       top outputs against the 0.30 ns minimum output delay (-0.270 ns).
-       All but the pslverr_o endpoint have the setup slack that the layout
-       flow's hold repair needs, and no hold buffer is placed before
-       placement.
+     - Outside CI, on hold before placement only. The whole netlist was
+       synthesized and timed on the RTL of this landing before three of its
+       changes: the zeros written into the transform's delays on idle clocks,
+       the one-step start of the correlation filter, and the simulation-only
+       check of unwritten RAM words. Of these only the first two change
+       logic, and ``make synth-unit`` times those two units on this landing's
+       RTL (see Setup margin below). The netlist has 1,043,549 cells, 60,281
+       flops and 34 macros, and is timed with an ideal clock. Setup at the
+       slow corner meets at every endpoint, the worst being iw_chest's
+       turn-back multiply (+0.400 ns), and no path runs from an input port
+       to an output port. Hold at the fast corner fails at 1,793 endpoints:
+       SRAM data and enable inputs driven straight from flops (down to
+       -0.373 ns against the macros' hold time) and top outputs against the
+       0.30 ns minimum output delay. Every one of them has the setup slack
+       that the layout flow's hold repair needs, and no hold buffer is placed
+       before placement. A run on the final RTL was stopped after three of the
+       seven units to free the build machine for the iw_csr layout.
    * - ``make pnr PNR_UNIT=eq`` fails
      - Outside CI, first attempt. The layout of iw_eq (38,213 cells and one
        macro) has every net routed (38,313), no router DRC violation and
@@ -82,11 +82,14 @@ Missed targets
        plan and report a configuration error. The outer two ranges are
        refused because the carrier's mirror would pass the DDC halfbands.
    * - Setup margin of the stage-1 bandpass loops
-     - Every unit meets setup at the slow corner before placement
-       (``make synth-unit``, mapped at the slow corner with Kogge-Stone
-       carries): iw_fe +0.939 ns, iw_ddc +5.044 ns, iw_sync +0.549 ns,
-       iw_fft +0.639 ns, iw_chest +0.400 ns, iw_eq +1.334 ns and iw_csr
-       +1.401 ns. In iw_fe the look-ahead loops have +2.16 ns and their
+     - Every unit meets setup at the slow corner before placement, mapped
+       at the slow corner with Kogge-Stone carries. In the whole netlist of
+       ``make synth`` (see above) iw_fe has +0.939 ns, iw_ddc +5.218 ns,
+       iw_sync +1.468 ns, iw_fft +0.639 ns, iw_chest +0.400 ns, iw_eq
+       +4.970 ns and iw_csr +3.572 ns. On this landing's RTL
+       ``make synth-unit SYN_UNIT=fft`` gives +0.606 ns (the worst path is in
+       stage 1's twiddle multiplier, not the changed butterfly), and the
+       correlator synthesized alone (``SYN_TOP=iw_sync_corr``) +0.640 ns. In iw_fe the look-ahead loops have +2.16 ns and their
        feed-forward sums +1.60 ns, but the bandpass loops of stage 1 have
        +0.94 ns, 0.06 ns short of the 1 ns margin that the look-ahead loops
        were redesigned for. They hold a 36-bit exact sum with up to seven
@@ -95,10 +98,11 @@ Missed targets
        and to the model, which was not made. This is the third attempt at
        iw_fe's clock, and the clock itself is met.
    * - Size
-     - 1,041,352 cells, 59,991 flops and 34 SRAM macros in ``make synth``:
+     - 1,043,549 cells, 60,281 flops and 34 SRAM macros in ``make synth``:
        iw_chest 275,936, iw_fe 261,122 (stage 1 119,928, down from 145,071
-       before the look-ahead loops were redesigned), iw_sync 196,597, iw_fft
-       131,750, iw_ddc 119,897, iw_eq 43,533 and iw_csr 12,509. An earlier
+       before the look-ahead loops were redesigned), iw_sync 198,649, iw_fft
+       131,750 (133,476 on this landing's RTL in ``make synth-unit``),
+       iw_ddc 119,897, iw_eq 43,533 and iw_csr 12,656. An earlier
        iw_ddc figure of 210,487 cells is not reproduced: the DDC RTL that
        was current when it was recorded gives 131,978 cells, and its modules
        add up to the unit. The ``make pnr-floorplan`` figures of its modules
