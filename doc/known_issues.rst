@@ -142,9 +142,13 @@ Features not yet built or not yet run
        high, and no transfer happens in that check, so at the top they are
        not checked in practice.
    * - Gate-level checks of the unit netlists
-     - On this landing's netlists the reset check from unknown state passes
-       for every unit (``make gate-x-fe``, ``gate-x-ddc``, ``gate-x-sync``,
-       ``gate-x-fft``, ``gate-x-chest``, ``gate-x-eq``, ``gate-x-csr``), and
+     - The reset check from unknown state passes for every unit
+       (``make gate-x-fe``, ``gate-x-ddc``, ``gate-x-sync``,
+       ``gate-x-fft``, ``gate-x-chest``, ``gate-x-eq``, ``gate-x-csr``). The
+       iw_fft and iw_csr netlists are of this landing's RTL. The iw_sync
+       netlist is of the RTL before this landing's two correlator changes,
+       and gate-x-sync was not run again. The whole netlist of ``make synth``
+       passes ``make gate-x-top``, with the RTL that the synthesis row names.
        ``make gate-eq`` compares the iw_eq netlist with its RTL clock by
        clock on one short case, with the tags on tuser compared on real
        transfers. ``make gate-fft`` compares the iw_fft netlist with its RTL
