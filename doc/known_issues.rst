@@ -145,9 +145,9 @@ Features not yet built or not yet run
      - The reset check from unknown state passes for every unit
        (``make gate-x-fe``, ``gate-x-ddc``, ``gate-x-sync``,
        ``gate-x-fft``, ``gate-x-chest``, ``gate-x-eq``, ``gate-x-csr``). The
-       iw_fft and iw_csr netlists are of this landing's RTL. The iw_sync
-       netlist is of the RTL before this landing's two correlator changes,
-       and gate-x-sync was not run again. The whole netlist of ``make synth``
+       iw_fft, iw_csr and iw_sync netlists are of this landing's RTL (the
+       iw_sync one from the stopped run of ``make synth``, given to the check
+       with ``GATE_NETLIST``). The whole netlist of ``make synth``
        passes ``make gate-x-top``, with the RTL that the synthesis row names.
        ``make gate-eq`` compares the iw_eq netlist with its RTL clock by
        clock on one short case, with the tags on tuser compared on real
