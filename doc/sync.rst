@@ -295,9 +295,9 @@ The double-precision model of the rule (``make test-model-detect``) gives
 the following lateness of c, where a positive value shortens the lead of R
 and of D0 by as many samples. Noiseless, c is 1 to 2 samples early after
 data and 1 sample early after silence. At 3 dB SNR on a flat channel, over
-200 trials each, c is 0.9 samples early on average after data, with 99 % of the trials no more
-than 28 samples late and 5 trials 25 to 30 samples late. After silence the
-mean is 0.8 samples early and 1 trial of 200 is 27 samples late. A trial
+200 trials each, c is 0.4 samples early on average after data, with 99 % of the trials no more
+than 28 samples late and 5 trials 25 to 33 samples late. After silence the
+mean is 0.5 samples early and 1 trial of 200 is 27 samples late. A trial
 more than 24 samples late starts D0's window up to 6 samples into its
 useful part, until R's measurement moves it. The earliest trials are 55 and
 58 samples early, which leaves R's window 95 to 98 samples before its
@@ -755,9 +755,9 @@ error of e spacings, 10 dB under the -38 dB EVM target.
        samples late; at 3 dB SNR after data and after silence, 200 trials
        each, printed and not judged
      - ``make test-model-detect``
-     - noiseless 1 to 2 samples early; at 3 dB after data 0.9 early on
-       average, 55 early to 30 late, 5 of 200 more than 24 late; after
-       silence 0.8 early on average, 58 early to 27 late, 1 of 200
+     - noiseless 1 to 2 samples early; at 3 dB after data 0.4 early on
+       average, 55 early to 33 late, 5 of 200 more than 24 late; after
+       silence 0.5 early on average, 58 early to 27 late, 1 of 200
    * - integer offset margin in floating point
      - ``make test-sync-rsearch-margin``
      - 4.11 dB minimum
