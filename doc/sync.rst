@@ -296,7 +296,7 @@ the following lateness of c, where a positive value shortens the lead of R
 and of D0 by as many samples. Noiseless, c is 1 to 2 samples early after
 data and 1 sample early after silence. At 3 dB SNR on a flat channel, over
 200 trials each, c is 0.4 samples early on average after data, with 99 % of the trials no more
-than 28 samples late and 5 trials 25 to 33 samples late. After silence the
+than 28 samples late and 5 trials more than 24 samples late, the latest 33. After silence the
 mean is 0.5 samples early and 1 trial of 200 is 27 samples late. A trial
 more than 24 samples late starts D0's window up to 6 samples into its
 useful part, until R's measurement moves it. The earliest trials are 55 and
