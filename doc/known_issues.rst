@@ -121,18 +121,18 @@ Features not yet built or not yet run
    * - Item
      - Reason
    * - ``make pnr`` for every unit
-     - Only iw_csr was laid out on this landing, from a copy of the RTL and
-       configuration at the start of the landing (``make pnr PNR_UNIT=csr``).
-       One layout runs at a time on the build machine beside the other
-       builds, and the layouts of iw_eq (3.4 to 6.6 hours) and iw_fft (4.9
-       to 10 hours) did not fit after it. iw_fe, iw_ddc, iw_sync and
-       iw_chest are estimated at 8 to 35 hours each to detailed route
-       (syn/README.rst), and placement, clock tree and global route of them
-       at about 1 hour per 60,000 cells, so none of them, and none of their
-       timing-critical submodules as a reduced-size top (2 to 7 hours each),
-       was run on this landing. ``make pnr-floorplan`` with ``PNR_TOP``
-       checked their submodules as reduced-size tops through synthesis and
-       floorplan on an earlier landing.
+     - iw_csr was laid out on this landing's RTL and passes
+       (``make pnr PNR_UNIT=csr``, 1 h 05 min). iw_eq was laid out once and
+       misses hold, as listed under failing tests. One layout runs at a time
+       on the build machine beside the other builds, and the layout of
+       iw_fft (about 3.7 hours at the rate of the iw_eq run) did not fit after
+       them. iw_fe, iw_ddc, iw_sync and iw_chest are estimated at 8 to 35
+       hours each to detailed route (syn/README.rst), and placement, clock
+       tree and global route of them at about 1 hour per 60,000 cells, so
+       none of them, and none of their timing-critical submodules as a
+       reduced-size top, was run on this landing. ``make pnr-floorplan``
+       with ``PNR_TOP`` checked their submodules as reduced-size tops
+       through synthesis and floorplan on an earlier landing.
    * - Gate-level one-carrier test of the full netlist
      - ``make gate-top-one-carrier`` exists but has not run. Measured on
        iw_eq and scaled to the full design, the Verilator build needs about
