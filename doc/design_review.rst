@@ -357,6 +357,30 @@ the last column says otherwise.
        budget's share of the stages (Noise budget, Total). Noisy carriers
        keep the 0.3 dB margin.
      - ``make test-top-random``, ``make test-top-random-more``
+   * - DR29
+     - The memory check saw only arrays. The delay lines of iw_ddc_hb2
+       (5,052 bits of flops in the module) became packed vectors and left
+       the list of arrays in flops empty, so storage over the 4,096-bit
+       limit passed unlisted.
+     - medium
+     - ``make elab`` and ``make synth`` classify every flop of the elaborated
+       design that shifts within its register group or is written through
+       an address, packed or unpacked, and fail on a module over the limit
+       unless each group is listed with its reason. iw_ddc_hb2 and
+       iw_chest_jobs are listed.
+     - ``make elab`` (fails on a copy with a listed group removed),
+       ``make synth``
+   * - DR30
+     - Layouts were estimated at 3.4 to 6.6 hours for iw_eq and 4.9 to 10
+       hours for iw_fft from one measured layout, without the time of each
+       flow step, so it was not known where a layout spends its time.
+     - low
+     - ``make pnr-report`` prints the wall and processor time of every flow
+       step. The iw_eq layout took 2 h 10 min, of which pin access 35
+       minutes, and iw_csr 1 h 05 min. No option of the flow was changed,
+       because its routing, antenna and hold steps are what sign-off checks.
+     - ``make pnr PNR_UNIT=eq``, ``make pnr PNR_UNIT=csr``,
+       ``make pnr-report``
 
 Review of the changes
 ---------------------
