@@ -584,10 +584,7 @@ module tb_csr;
       write_reg(caddr(0, OffCntClear), 32'h1 << CntFrames);
       begin
         @(negedge clk);
-        @(negedge clk);
-        events[0].frame_detected = 1'b1;
-        @(negedge clk);
-        events[0].frame_detected = 1'b0;
+        pulse_event(0, "frame");
       end
     join
     expect_reg(caddr(0, OffCntFrames), 1, "clear meeting increment");
@@ -712,10 +709,7 @@ module tb_csr;
     fork
       write_reg(caddr(0, OffCntClear), 32'h1 << CntDiscard);
       begin
-        @(negedge clk);
-        events[0].restart_req = 1'b1;
-        @(negedge clk);
-        events[0].restart_req = 1'b0;
+        pulse_event(0, "req");
         #1;
         check(restart[0] && psel && penable, "discard addition does not meet the clear");
       end
@@ -772,10 +766,7 @@ module tb_csr;
       write_reg(AddrIrqStatus, 32'h1 << (16 + IrqOutDrop));
       begin
         @(negedge clk);
-        @(negedge clk);
-        events[2].out_drop = 1'b1;
-        @(negedge clk);
-        events[2].out_drop = 1'b0;
+        pulse_event(2, "drop");
       end
     join
     read_reg(AddrIrqStatus, data);
@@ -868,10 +859,7 @@ module tb_csr;
     fork
       read_reg(caddr(1, OffCntSlip), data);
       begin
-        @(negedge clk);
-        events[1].slip = 1'b1;
-        @(negedge clk);
-        events[1].slip = 1'b0;
+        pulse_event(1, "slip");
       end
     join
     check(data == 1, $sformatf("event of the setup clock read at once: count %0d", data));
@@ -879,10 +867,7 @@ module tb_csr;
       read_reg(caddr(1, OffCntSlip), data);
       begin
         @(negedge clk);
-        @(negedge clk);
-        events[1].slip = 1'b1;
-        @(negedge clk);
-        events[1].slip = 1'b0;
+        pulse_event(1, "slip");
       end
     join
     check(data == 2, $sformatf("event of the access clock read at once: count %0d", data));
@@ -901,10 +886,7 @@ module tb_csr;
     fork
       write_reg(caddr(1, OffCntClear), 32'h1 << CntSlip);
       begin
-        @(negedge clk);
-        events[1].slip = 1'b1;
-        @(negedge clk);
-        events[1].slip = 1'b0;
+        pulse_event(1, "slip");
       end
     join
     expect_reg(caddr(1, OffCntSlip), 0, "event of the setup clock of a clear");
@@ -912,20 +894,14 @@ module tb_csr;
       write_reg(caddr(1, OffCntClear), 32'h1 << CntSlip);
       begin
         @(negedge clk);
-        @(negedge clk);
-        events[1].slip = 1'b1;
-        @(negedge clk);
-        events[1].slip = 1'b0;
+        pulse_event(1, "slip");
       end
     join
     expect_reg(caddr(1, OffCntSlip), 1, "event of the access clock of a clear");
     fork
       write_reg(AddrIrqStatus, first);
       begin
-        @(negedge clk);
-        events[1].lock_loss = 1'b1;
-        @(negedge clk);
-        events[1].lock_loss = 1'b0;
+        pulse_event(1, "lock");
       end
     join
     expect_reg(AddrIrqStatus, 0, "cause of the setup clock of a W1C write");
@@ -933,10 +909,7 @@ module tb_csr;
       write_reg(AddrIrqStatus, first);
       begin
         @(negedge clk);
-        @(negedge clk);
-        events[1].lock_loss = 1'b1;
-        @(negedge clk);
-        events[1].lock_loss = 1'b0;
+        pulse_event(1, "lock");
       end
     join
     expect_reg(AddrIrqStatus, first, "cause of the access clock of a W1C write");
