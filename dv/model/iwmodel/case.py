@@ -41,6 +41,7 @@ def load(path, frames=None):
     case.setdefault("seed", 1)
     case.setdefault("n_frames", 3)
     case.setdefault("tail_symbols", 8)
+    case.setdefault("adc_noise_lsb", 0.0)
     case.setdefault("stall", {"mode": "none"})
     case.setdefault("targets", {})
     ids = set()

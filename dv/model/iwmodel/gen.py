@@ -84,6 +84,9 @@ def build(case):
             expected[prefix + "pilot"] = masks
             expected[prefix + "frame_start"] = starts
         add_counter_expectations(case, carrier, expected)
+    # white noise of the converter itself, in LSB RMS, added to every real sample before rounding
+    if case["adc_noise_lsb"] > 0:
+        total += np.random.default_rng([case["seed"], 4, 0, 2]).normal(0.0, case["adc_noise_lsb"], n_samples)
     samples, clipped = wf.adc(total)
     expected["adc_clipped"] = np.int64(clipped)
     return samples, expected
