@@ -703,9 +703,10 @@ disabled.
 
 A one written to APPLY requests an apply for that carrier. The apply is
 carried out at the end of the first clock in which the carrier's restart
-hold-off has expired, which is the clock of the write itself when no restart of
-the carrier happened in the 4,607 clocks before, so restart_o is then asserted
-in the clock after the write completes. In that clock N_D of the shadow
+hold-off has expired, which is the clock of the write itself when the
+carrier's last restart was 4,607 or more clocks before it, or when the carrier
+has not restarted since reset, so restart_o is then asserted in the clock
+after the write completes. In that clock N_D of the shadow
 copy is checked. If it is a multiple of 4 from 4 to 252, the whole shadow copy
 becomes the applied configuration and the carrier restarts. Otherwise the
 apply is refused: the applied configuration is kept, no restart happens,
