@@ -689,6 +689,13 @@ sign-extended to 32 bits.
      - EPOCH
      - the carrier's current epoch
 
+After a restart in clock R (the clock of its restart_o pulse), EPOCH and
+ENABLED are new from R. PLAN_OK, PLAN_ERROR, STAGE1, STAGE2 and INVERT show
+the old plan in R, read as zero in R + 1 to R + 3 and show the new plan from
+R + 4. STATE shows the state before the restart in R and R + 1 and reads 0
+(off) from R + 2. A carrier that is enabled and has a plan then reads 1
+(search) from R + 5.
+
 Bits not listed read as zero. The reset values of DETECT and LOOP are
 defaults only, and software is expected to program every shadow register of a
 carrier before its first apply.
@@ -706,13 +713,15 @@ carried out at the end of the first clock in which the carrier's restart
 hold-off has expired, which is the clock of the write itself when the
 carrier's last restart was 4,607 or more clocks before it, or when the carrier
 has not restarted since reset, so restart_o is then asserted in the clock
-after the write completes. In that clock N_D of the shadow
-copy is checked. If it is a multiple of 4 from 4 to 252, the whole shadow copy
+after the write completes. N_D of the shadow copy is checked as the apply is
+carried out. If it is a multiple of 4 from 4 to 252, the whole shadow copy
 becomes the applied configuration and the carrier restarts. Otherwise the
 apply is refused: the applied configuration is kept, no restart happens,
-ND_ERROR is set and the CFG_ERR interrupt cause of the carrier is raised. The
-check covers a disabled carrier too. Shadow writes made while an apply waits
-are included in it.
+ND_ERROR is set and the CFG_ERR interrupt cause of the carrier is raised.
+ND_ERROR and the CFG_ERR bit of IRQ_STATUS read as set from the clock in which
+a carried-out apply would pulse restart_o, which is the clock after the write
+completes when the hold-off has expired. The check covers a disabled carrier
+too. Shadow writes made while an apply waits are included in it.
 
 The center frequencies of two enabled carriers must be at least 19.2 MHz
 apart, because a closer carrier reaches the transition band of the second
@@ -733,11 +742,13 @@ configuration. Restarts of different carriers are independent.
 
 The CFG_ERR cause is also raised once for every restart after which the
 carrier is enabled and its new plan has PLAN_ERROR set, in the clock in which
-that plan first shows. An apply of a center frequency without a plan
-therefore raises it every time, also when the previous plan had the same
-error. The center frequency of a disabled carrier is not used, so a restart
-that leaves the carrier disabled raises no CFG_ERR for its plan, whatever the
-center frequency. The N_D check still applies to it.
+that plan first shows. After a restart in clock R the plan first shows in
+R + 4, so the CFG_ERR bit of IRQ_STATUS reads as set from R + 5. An apply of a
+center frequency without a plan therefore raises it every time, also when the
+previous plan had the same error. The center frequency of a disabled carrier
+is not used, so a restart that leaves the carrier disabled raises no CFG_ERR
+for its plan, whatever the center frequency. The N_D check still applies to
+it.
 
 Counters
 ~~~~~~~~
