@@ -129,11 +129,11 @@ tdata and tuser are laid out as the interface section gives them. The output
 register does not change while m_axis_tvalid_o is high and m_axis_tready_i is
 low.
 
-With the specified output stall of 256 clocks in every 1,024, the port drains
-0.75 RE per clock on average, and four carriers deliver at most 4 x 768 REs in
-4,608 clocks (0.67 RE per clock), so no symbol is refused. Longer stalls fill
-the buffer, and symbols are then refused whole, counted through drop_o and
-flagged through the gap flag.
+Stalls with m_axis_tready_i low for at most 256 clocks in any 1,024
+consecutive clocks refuse no symbol, because the port then drains 0.75 RE per
+clock on average, and four carriers deliver at most 4 x 768 REs in 4,608
+clocks (0.67 RE per clock). Longer stalls fill the buffer, and symbols are
+then refused whole, counted through drop_o and flagged through the gap flag.
 
 Verification
 ------------

@@ -101,7 +101,9 @@ Output stream
 Every data symbol of every carrier in lock is delivered as 768 transfers, one
 per active subcarrier in increasing v, pilots included and marked. m_axis_tlast_o
 is set on the 768th. Symbols of one carrier leave in transmission order.
-Symbols of different carriers never interleave inside a symbol.
+Symbols of different carriers never interleave inside a symbol. Stalls with
+m_axis_tready_i low for at most 256 clocks in any 1,024 consecutive clocks
+refuse no symbol.
 
 .. list-table:: m_axis_tdata_o
    :header-rows: 1
@@ -175,7 +177,8 @@ Reset
 rst_ni resets the whole block. Its release is synchronized, so the internal
 reset ends on the second rising edge of clk_i after rst_ni rises. While the
 internal reset is asserted, pready_o and m_axis_tvalid_o are low, the ADC
-input is ignored and irq_o is low.
+input is ignored and irq_o is low. A symbol under way when rst_ni falls is
+abandoned without tlast, and the next transfer starts a symbol at v = 0.
 
 pready_o rises at the first rising edge after the internal reset ends, which
 is the third rising edge after rst_ni rises, so it stays low for one clock
@@ -183,10 +186,13 @@ after the internal reset. An APB transfer that is under way when rst_ni falls,
 or that starts while pready_o is low, is held in its access phase and
 completes in the first clock with pready_o high. Its read word and error
 response are sampled at the edge that sets pready_o, and a write acts on the
-registers after the reset, so the transfer is never lost. An access phase in
-the first clock after the internal reset ends therefore takes exactly one wait
-state. A transfer whose setup phase ends at the first rising edge after rst_ni
-rises takes two wait states and completes at the fourth.
+registers after the reset. The transfer is never lost, provided that rst_ni
+does not fall inside the setup and hold window of the edge at which it
+completes. Inside that window the asynchronous clear of pready_o and prdata_o
+races the master's sampling of them. An access phase in the first clock after
+the internal reset ends therefore takes exactly one wait state. A transfer
+whose setup phase ends at the first rising edge after rst_ni rises takes two
+wait states and completes at the fourth.
 
 There is no other reset domain. A carrier restart (enable, disable, retune,
 loss of lock) is a logical flush of one carrier, described under the
@@ -400,9 +406,11 @@ top-level cases, in ADC samples, as printed by ``make test-top-phase``.
 Registers
 ---------
 
-The registers are 32 bits wide on the APB4 port. Byte strobes apply to every
-writable bit, and a bit in a byte whose strobe is low is left unchanged (for
-W1C and W1P bits it counts as a zero). pprot_i is ignored.
+In every register, bits outside the listed fields are not stored and read as
+zero, except where a signed status value is sign-extended. The registers are
+32 bits wide on the APB4 port. Byte strobes apply to every writable bit, and a
+bit in a byte whose strobe is low is left unchanged (for W1C and W1P bits it
+counts as a zero). pprot_i is ignored.
 
 pslverr_o is asserted, and the transfer has no effect, for an address that is
 not in the tables below and for a write to a register of access RO. Reads of
@@ -696,9 +704,9 @@ R + 4. STATE shows the state before the restart in R and R + 1 and reads 0
 (off) from R + 2. A carrier that is enabled and has a plan then reads 1
 (search) from R + 5.
 
-Bits not listed read as zero. The reset values of DETECT and LOOP are
-defaults only, and software is expected to program every shadow register of a
-carrier before its first apply.
+The reset values of DETECT and LOOP are defaults only, and software is
+expected to program every shadow register of a carrier before its first
+apply.
 
 Configuration and restart
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -845,6 +853,8 @@ Simultaneous requests
      - one restart with the new configuration, if the apply is carried out
    * - APPLY write while an apply of the carrier waits
      - no further effect, one apply is carried out
+   * - restart_req of the carrier in the clock of its restart
+     - the request waits for the hold-off and restarts the carrier again
    * - shadow write and the clock in which the apply is carried out
      - the write completes first, so the new value is applied
    * - restart and in-flight events of the carrier
