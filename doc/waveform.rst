@@ -102,9 +102,11 @@ any QAM constellation normalized to unit mean power.
 Placement on the IF stream
 --------------------------
 
-A carrier with baseband samples s(t) and center frequency f_c is received as
+A carrier with baseband signal s(t) and center frequency f_c is received as
 the real signal Re{s(t) e^(j 2 pi f_c t)}, sampled at 307.2 Msps by a 12-bit
-two's complement ADC. The specified operating range is:
+two's complement ADC. s(t) is the band-limited interpolation of the carrier's
+19.2 Msps samples, so a carrier occupies at most 9.6 MHz either side of its
+frequency. The specified operating range is:
 
 .. list-table::
    :header-rows: 1
