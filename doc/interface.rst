@@ -188,11 +188,13 @@ completes in the first clock with pready_o high. Its read word and error
 response are sampled at the edge that sets pready_o, and a write acts on the
 registers after the reset. The transfer is never lost, provided that rst_ni
 does not fall inside the setup and hold window of the edge at which it
-completes. Inside that window the asynchronous clear of pready_o and prdata_o
-races the master's sampling of them. An access phase in the first clock after
-the internal reset ends therefore takes exactly one wait state. A transfer
-whose setup phase ends at the first rising edge after rst_ni rises takes two
-wait states and completes at the fourth.
+completes, where the asynchronous clear of pready_o and prdata_o races the
+master's sampling of them.
+
+Because pready_o rises one clock after the internal reset ends, an access
+phase in the first clock after the internal reset ends takes exactly one wait
+state. A transfer whose setup phase ends at the first rising edge after rst_ni
+rises takes two wait states and completes at the fourth.
 
 There is no other reset domain. A carrier restart (enable, disable, retune,
 loss of lock) is a logical flush of one carrier, described under the
