@@ -101,7 +101,9 @@ Output stream
 Every data symbol of every carrier in lock is delivered as 768 transfers, one
 per active subcarrier in increasing v, pilots included and marked. m_axis_tlast_o
 is set on the 768th. Symbols of one carrier leave in transmission order.
-Symbols of different carriers never interleave inside a symbol.
+Symbols of different carriers never interleave inside a symbol. Stalls with
+m_axis_tready_i low for at most 256 clocks in any 1,024 consecutive clocks
+refuse no symbol.
 
 .. list-table:: m_axis_tdata_o
    :header-rows: 1
@@ -175,7 +177,8 @@ Reset
 rst_ni resets the whole block. Its release is synchronized, so the internal
 reset ends on the second rising edge of clk_i after rst_ni rises. While the
 internal reset is asserted, pready_o and m_axis_tvalid_o are low, the ADC
-input is ignored and irq_o is low.
+input is ignored and irq_o is low. A symbol under way when rst_ni falls is
+abandoned without tlast, and the next transfer starts a symbol at v = 0.
 
 pready_o rises at the first rising edge after the internal reset ends, which
 is the third rising edge after rst_ni rises, so it stays low for one clock
@@ -183,8 +186,13 @@ after the internal reset. An APB transfer that is under way when rst_ni falls,
 or that starts while pready_o is low, is held in its access phase and
 completes in the first clock with pready_o high. Its read word and error
 response are sampled at the edge that sets pready_o, and a write acts on the
-registers after the reset, so the transfer is never lost. An access phase in
-the first clock after the internal reset ends therefore takes exactly one wait
+registers after the reset. The transfer is never lost, provided that rst_ni
+does not fall inside the setup and hold window of the edge at which it
+completes, where the asynchronous clear of pready_o and prdata_o races the
+master's sampling of them.
+
+Because pready_o rises one clock after the internal reset ends, an access
+phase in the first clock after the internal reset ends takes exactly one wait
 state. A transfer whose setup phase ends at the first rising edge after rst_ni
 rises takes two wait states and completes at the fourth.
 
@@ -400,9 +408,11 @@ top-level cases, in ADC samples, as printed by ``make test-top-phase``.
 Registers
 ---------
 
-The registers are 32 bits wide on the APB4 port. Byte strobes apply to every
-writable bit, and a bit in a byte whose strobe is low is left unchanged (for
-W1C and W1P bits it counts as a zero). pprot_i is ignored.
+In every register, bits outside the listed fields are not stored and read as
+zero, except where a signed status value is sign-extended. The registers are
+32 bits wide on the APB4 port. Byte strobes apply to every writable bit, and a
+bit in a byte whose strobe is low is left unchanged (for W1C and W1P bits it
+counts as a zero). pprot_i is ignored.
 
 pslverr_o is asserted, and the transfer has no effect, for an address that is
 not in the tables below and for a write to a register of access RO. Reads of
@@ -689,9 +699,16 @@ sign-extended to 32 bits.
      - EPOCH
      - the carrier's current epoch
 
-Bits not listed read as zero. The reset values of DETECT and LOOP are
-defaults only, and software is expected to program every shadow register of a
-carrier before its first apply.
+After a restart in clock R (the clock of its restart_o pulse), EPOCH and
+ENABLED are new from R. PLAN_OK, PLAN_ERROR, STAGE1, STAGE2 and INVERT show
+the old plan in R, read as zero in R + 1 to R + 3 and show the new plan from
+R + 4. STATE shows the state before the restart in R and R + 1 and reads 0
+(off) from R + 2. A carrier that is enabled and has a plan then reads 1
+(search) from R + 5.
+
+The reset values of DETECT and LOOP are defaults only, and software is
+expected to program every shadow register of a carrier before its first
+apply.
 
 Configuration and restart
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -703,15 +720,18 @@ disabled.
 
 A one written to APPLY requests an apply for that carrier. The apply is
 carried out at the end of the first clock in which the carrier's restart
-hold-off has expired, which is the clock of the write itself when no restart of
-the carrier happened in the 4,607 clocks before, so restart_o is then asserted
-in the clock after the write completes. In that clock N_D of the shadow
-copy is checked. If it is a multiple of 4 from 4 to 252, the whole shadow copy
+hold-off has expired, which is the clock of the write itself when the
+carrier's last restart was 4,607 or more clocks before it, or when the carrier
+has not restarted since reset, so restart_o is then asserted in the clock
+after the write completes. N_D of the shadow copy is checked as the apply is
+carried out. If it is a multiple of 4 from 4 to 252, the whole shadow copy
 becomes the applied configuration and the carrier restarts. Otherwise the
 apply is refused: the applied configuration is kept, no restart happens,
-ND_ERROR is set and the CFG_ERR interrupt cause of the carrier is raised. The
-check covers a disabled carrier too. Shadow writes made while an apply waits
-are included in it.
+ND_ERROR is set and the CFG_ERR interrupt cause of the carrier is raised.
+ND_ERROR and the CFG_ERR bit of IRQ_STATUS read as set from the clock in which
+a carried-out apply would pulse restart_o, which is the clock after the write
+completes when the hold-off has expired. The check covers a disabled carrier
+too. Shadow writes made while an apply waits are included in it.
 
 The center frequencies of two enabled carriers must be at least 19.2 MHz
 apart, because a closer carrier reaches the transition band of the second
@@ -732,11 +752,13 @@ configuration. Restarts of different carriers are independent.
 
 The CFG_ERR cause is also raised once for every restart after which the
 carrier is enabled and its new plan has PLAN_ERROR set, in the clock in which
-that plan first shows. An apply of a center frequency without a plan
-therefore raises it every time, also when the previous plan had the same
-error. The center frequency of a disabled carrier is not used, so a restart
-that leaves the carrier disabled raises no CFG_ERR for its plan, whatever the
-center frequency. The N_D check still applies to it.
+that plan first shows. After a restart in clock R the plan first shows in
+R + 4, so the CFG_ERR bit of IRQ_STATUS reads as set from R + 5. An apply of a
+center frequency without a plan therefore raises it every time, also when the
+previous plan had the same error. The center frequency of a disabled carrier
+is not used, so a restart that leaves the carrier disabled raises no CFG_ERR
+for its plan, whatever the center frequency. The N_D check still applies to
+it.
 
 Counters
 ~~~~~~~~
@@ -833,6 +855,8 @@ Simultaneous requests
      - one restart with the new configuration, if the apply is carried out
    * - APPLY write while an apply of the carrier waits
      - no further effect, one apply is carried out
+   * - restart_req of the carrier in the clock of its restart
+     - the request waits for the hold-off and restarts the carrier again
    * - shadow write and the clock in which the apply is carried out
      - the write completes first, so the new value is applied
    * - restart and in-flight events of the carrier
