@@ -123,6 +123,18 @@ Features and tests
        samples late and 30 and 60 samples early, so that D0 of frame 0 is
        windowed 4 to 82 samples before its useful part, every data symbol
        from D0 on against -38 dB
+   * - Fades and loss of lock
+     - ``make test-top-fade-a``, ``make test-top-fade-b``,
+       ``make test-top-fade-c``, ``make test-top-fade-c-offsets``,
+       ``make test-top-fade-long``
+     - one carrier silent for one frame (N_D of 20 and 4, noiseless and with
+       2 LSB RMS of converter noise, five carrier offsets from -4 to +4
+       spacings) and for three frames with FAIL_LIMIT 3. From the second
+       frame after the return on every data symbol meets -38 dB, or the
+       carrier loses lock, raises LOCK_LOSS and acquires again with every
+       symbol at -38 dB. A fade of FAIL_LIMIT frames must lose lock. Tags,
+       order and gap flags hold throughout, and FREQ_LOOP, TIME_LOOP, STATE
+       and the counters are printed per frame
    * - Delay range of the interpolation sets
      - ``make test-top-echo-ends``
      - one noiseless carrier per set with a -6 dB echo at the end of the

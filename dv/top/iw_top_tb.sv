@@ -107,6 +107,7 @@ module iw_top_tb;
   typedef struct {
     longint clock;
     int carrier;
+    bit watch;
   } snapshot_t;
 
   snapshot_t snapshots[$];
@@ -449,9 +450,26 @@ module iw_top_tb;
         if (count <= 0) break;
         if (count != 2 || item.carrier < 0 || item.carrier >= int'(NumCarriers))
           $fatal(1, "snapshot.txt line %0d unreadable", snapshots.size());
+        item.watch = 1'b0;
         snapshots.push_back(item);
       end
       $fclose(fd);
+    end
+
+    // loop values and state read during the run, in clock order with the snapshots
+    fd = $fopen({dir, "/watch.txt"}, "r");
+    if (fd != 0) begin
+      forever begin
+        snapshot_t item;
+        count = $fscanf(fd, "%d %d\n", item.clock, item.carrier);
+        if (count <= 0) break;
+        if (count != 2 || item.carrier < 0 || item.carrier >= int'(NumCarriers))
+          $fatal(1, "watch.txt line %0d unreadable", snapshots.size());
+        item.watch = 1'b1;
+        snapshots.push_back(item);
+      end
+      $fclose(fd);
+      snapshots.sort(item) with (item.clock);
     end
 
     fd = $fopen({dir, "/stall.txt"}, "r");
@@ -571,6 +589,7 @@ module iw_top_tb;
 
   // retunes at the adc.hex line given by the case, and counter snapshots in between
   int snapshot_fd = 0;
+  int watch_fd = 0;
 
   task automatic retune(input event_t item);
     wait_cycle(item.clock - 32);
@@ -585,28 +604,48 @@ module iw_top_tb;
 
   task automatic take_snapshot(input snapshot_t item);
     logic [31:0] value;
+    int fd;
+    fd = item.watch ? watch_fd : snapshot_fd;
     wait_cycle(item.clock);
     if (adc_done)
       fail($sformatf("counter snapshot at clock %0d after the end of adc.hex", item.clock));
-    $fwrite(snapshot_fd, "%0d %0d", item.carrier, cycle);
+    $fwrite(fd, "%0d %0d", item.carrier, cycle);
     for (int n = 0; n < 8; n++) begin
       read_counter(item.carrier, n, value);
-      $fwrite(snapshot_fd, " %0d", value);
+      $fwrite(fd, " %0d", value);
     end
     apb_read(carrier_addr(item.carrier, iw_regs_pkg::OffInFlight), value);
-    $fwrite(snapshot_fd, " %0d", value);
+    $fwrite(fd, " %0d", value);
     apb_read(carrier_addr(item.carrier, iw_regs_pkg::OffIntOffset), value);
-    $fwrite(snapshot_fd, " %0d", $signed(value));
+    $fwrite(fd, " %0d", $signed(value));
     apb_read(carrier_addr(item.carrier, iw_regs_pkg::OffFracOffset), value);
-    $fwrite(snapshot_fd, " %0d\n", $signed(value));
+    if (!item.watch) begin
+      $fwrite(fd, " %0d\n", $signed(value));
+      return;
+    end
+    $fwrite(fd, " %0d", $signed(value));
+    apb_read(carrier_addr(item.carrier, iw_regs_pkg::OffFreqLoop), value);
+    $fwrite(fd, " %0d", $signed(value));
+    apb_read(carrier_addr(item.carrier, iw_regs_pkg::OffTimeLoop), value);
+    $fwrite(fd, " %0d", $signed(value));
+    apb_read(carrier_addr(item.carrier, iw_regs_pkg::OffStatus), value);
+    $fwrite(fd, " %0d", value);
+    apb_read(iw_regs_pkg::AddrIrqStatus, value);
+    $fwrite(fd, " %0d\n", value);
   endtask
 
   task automatic run_events();
     int next_event = 0;
     int next_snapshot = 0;
-    if (snapshots.size() != 0) begin
-      snapshot_fd = $fopen({dir, "/snapshot_counters.txt"}, "w");
-      if (snapshot_fd == 0) $fatal(1, "cannot write %s/snapshot_counters.txt", dir);
+    foreach (snapshots[k]) begin
+      if (snapshots[k].watch && watch_fd == 0) begin
+        watch_fd = $fopen({dir, "/watch_counters.txt"}, "w");
+        if (watch_fd == 0) $fatal(1, "cannot write %s/watch_counters.txt", dir);
+      end
+      if (!snapshots[k].watch && snapshot_fd == 0) begin
+        snapshot_fd = $fopen({dir, "/snapshot_counters.txt"}, "w");
+        if (snapshot_fd == 0) $fatal(1, "cannot write %s/snapshot_counters.txt", dir);
+      end
     end
     while (next_event < events.size() || next_snapshot < snapshots.size()) begin
       if (next_snapshot < snapshots.size() && (next_event == events.size() ||
@@ -619,6 +658,7 @@ module iw_top_tb;
       end
     end
     if (snapshot_fd != 0) $fclose(snapshot_fd);
+    if (watch_fd != 0) $fclose(watch_fd);
   endtask
 
   task automatic wait_end();

@@ -41,7 +41,7 @@ for path in $paths; do
   summary+=("MEASURED $name $case_name: $figures, $verdict")
   while read -r line; do
     summary+=("MEASURED $name $case_name ${line#MEASURED }")
-  done < <(grep -E '^MEASURED (evm_references_db|evm_vs_float_db|noiseless_rule|symbols_above_limit)' "$log")
+  done < <(grep -E '^MEASURED (evm_references_db|evm_vs_float_db|noiseless_rule|symbols_above_limit|fade_rule|fade_freq_loop_move)' "$log")
 done
 printf '%s\n' "${summary[@]}"
 

@@ -215,3 +215,27 @@ $(PHASE_SIM): $(IW_ROOT)/dv/top/iw_phase_tb.sv $(TOP_RTL_SRC)
 
 test-top-phase: $(PHASE_SIM) pyenv
 	$(PY) $(IW_ROOT)/dv/top/phase_check.py --sim $(PHASE_SIM) --work $(TOP_BUILD)/phase/run
+
+# one carrier silent for whole frames; from the second frame after the return on its symbols must
+# be right again, or the carrier must lose lock and acquire again
+FADE_OFFSET_SEED ?= 3
+
+test-top-fade-a: $(TOP_SIM) pyenv
+	$(TOP_RUN) fade-a top_fade_a stream yes
+
+test-top-fade-b: $(TOP_SIM) pyenv
+	$(TOP_RUN) fade-b top_fade_b stream yes
+
+test-top-fade-c: $(TOP_SIM) pyenv
+	$(TOP_RUN) fade-c top_fade_c stream yes
+
+# case c at four carrier offsets drawn from -4 to +4 spacings
+test-top-fade-c-offsets: $(TOP_SIM) pyenv
+	$(TOP_GROUP) fade-c-offsets fade --case $(IW_ROOT)/dv/tests/cases/top_fade_c.json \
+	  --seed $(FADE_OFFSET_SEED) --count 4
+
+test-top-fade-long: $(TOP_SIM) pyenv
+	$(TOP_RUN) fade-long top_fade_long stream yes
+
+.PHONY: test-top-fade-a test-top-fade-b test-top-fade-c test-top-fade-c-offsets test-top-fade-long
+TOP_TESTS += test-top-fade-a test-top-fade-b test-top-fade-c test-top-fade-c-offsets test-top-fade-long

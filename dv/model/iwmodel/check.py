@@ -446,6 +446,13 @@ def main(argv=None):
     parser.add_argument("--case", required=True)
     parser.add_argument("--dir", required=True)
     args = parser.parse_args(argv)
+    from . import fade
+    try:
+        faded = fade.has_fade(cases.load(args.case))
+    except (OSError, ValueError, KeyError):
+        faded = False
+    if faded:
+        return fade.check_case(args.case, args.dir)
     ok = True
     try:
         expected = dict(np.load(os.path.join(args.dir, "expected.npz")))

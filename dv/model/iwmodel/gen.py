@@ -8,6 +8,7 @@ Files in the output folder:
                 the clock is the adc.hex line at which the new setting is applied
   stall.txt     mode period stalled seed
   snapshot.txt  clock carrier, one line per carrier: counters read once its transmission ended
+  watch.txt     clock carrier, one line per frame of a faded carrier: counters and loops
   expected.npz  transmitted values for the checker, and the reference receivers' EVM and the
                 double-precision receiver's equalized symbols
 """
@@ -19,6 +20,7 @@ import sys
 import numpy as np
 
 from . import case as cases
+from . import fade
 from . import waveform as wf
 
 # single slips that the first R measurement after a detection can order (under twelve
@@ -53,6 +55,7 @@ def segment_signal(case, seg, index, n_samples):
                  seg["cfo_spacings"] * wf.SPACING, seg["sco_ppm"], seg["level_dbfs"],
                  seg["snr_db"], noise_rng)
     starts = seg["start_sample"] + np.arange(n_frames) * cases.frame_samples(seg)
+    fade.silence(x, seg, starts)
     return x, values, masks, starts
 
 
@@ -203,6 +206,8 @@ def main(argv=None):
     write_hex(os.path.join(args.out, "adc.hex"), samples)
     write_config(args.out, case)
     write_snapshots(os.path.join(args.out, "snapshot.txt"), expected)
+    if fade.has_fade(case):
+        fade.write_watch(args.out, case, expected)
     np.savez_compressed(os.path.join(args.out, "expected.npz"), **expected)
     rms = np.sqrt(np.mean(samples.astype(float) ** 2))
     print(f"MEASURED adc_rms_dbfs {20 * np.log10(rms * np.sqrt(2) / wf.ADC_FULL):.2f}")
