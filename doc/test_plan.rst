@@ -110,6 +110,13 @@ Features and tests
      - EVM targets for every interpolation set, after a window step, a late
        detection and a re-acquisition after data, lost symbols, tags, order,
        whole symbols, counters
+   * - Noise variance and reliability
+     - ``make test-top-noise-var``, ``make test-top-noise-sweep``,
+       ``make test-top-noise-sweep-more`` (outside CI)
+     - NOISE_VAR against the noise rule of the double-precision receiver on
+       the same vectors from -24 to -12 dBFS with 0 to 3 LSB of converter
+       noise, and the reliability of every delivered RE against the level
+       and the expected noise variance
    * - Sampling clock offset
      - ``make test-top-sco``, ``make test-top-slip-on-r``,
        ``make test-top-sco-floor``, ``make test-top-sco-sets``,
@@ -170,6 +177,95 @@ Features and tests
      - a netlist started from unknown state leaves reset with every control
        output known; the iw_eq and iw_fft netlists against their RTL on a
        short case, clock by clock, with the tags on real transfers
+
+Noise variance and reliability
+------------------------------
+
+The noise cases run one flat carrier with N_D = 4, interpolation set 1, a
+carrier offset within three spacings and white converter noise of s LSB RMS
+(adc_noise_lsb), which gives 16 (s^2 + 1/12) LSB^2 in a bin. NOISE_VAR is
+read 30 times, 2,000 clocks apart, from adc.hex line 160,000 on. The
+double-precision receiver applies the rule of the channel estimator chapter
+(Noise variance) to its own bins of the same vectors, which hold the same
+noise and the same rounding to 12 bits, and forms the average N after every
+pair of data symbols. A read may show any average from the one current at
+the read back to the one current four symbol periods and 200 clocks earlier,
+the transform's bound plus the measurement time. The lowest and highest of
+them, L and H, give the accepted range 0.9 L - 8 to 1.1 H + 15.96 LSB^2, and
+never below 1. The mean of the 30 reads is held to the same range around the
+mean of the model's averages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Allowance
+     - Reason
+   * - 10 % either way
+     - the design's windows and loops do not sit exactly where the model's
+       do, so part of its noise realisation differs
+   * - 8 LSB^2 either way
+     - the update (sigma^2 - N) >>> 4 is rounded to whole LSB^2, so N can
+       stop up to 8 LSB^2 from the unrounded average
+   * - 7.96 LSB^2 upward
+     - the design's own noise ahead of the bins, bounded by the noise
+       budget's allocations for both front-end stages, the NCO, the complex
+       halfbands, the derotator and the FFT (-46.4 dB together at -30 dBFS,
+       8.22 LSB^2 in a bin at any level), of which the pair rule sees 31/32
+
+Without converter noise the quantization share of 1.29 LSB^2 is smaller than
+the rounding allowance, so those cases check only that no read is zero and
+that every read lies below the upper bound, with H taken as at least that
+share.
+
+Every RE delivered between the first and the last read must have a
+reliability within two steps (Equalizer and output, Reliability) of the range
+that 64 + 8 log2(P / sigma^2) takes, limited to 1 .. 255. P = |h|^2 is
+(256 / sqrt(768) x 2,048 x 10^(L/20))^2 for a flat carrier at L dBFS (Internal
+streams, Scaling), widened by 0.5 dB for the front end's passband and the
+error of the channel estimate. sigma^2 ranges over the accepted NOISE_VAR of
+every average that the RE can carry, those current up to six symbol periods
+before its delivery. The model's own continual pilots must give P within
+0.5 dB, or the check fails. The checker prints the worst difference from the
+nominal value, taken with the model's average, as the worst step error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Level
+     - Converter noise
+     - Model mean of NOISE_VAR
+     - Target
+   * - top_noise_var
+     - -14 dBFS
+     - 3 LSB
+     - 170.8 LSB^2
+     - test-top-noise-var
+   * - top_noise_minus12_lsb3
+     - -12 dBFS
+     - 3 LSB
+     - 143.8 LSB^2
+     - test-top-noise-sweep
+   * - top_noise_minus18_lsb1
+     - -18 dBFS
+     - 1 LSB
+     - 15.6 LSB^2
+     - test-top-noise-sweep
+   * - top_noise_minus24_lsb1
+     - -24 dBFS
+     - 1 LSB
+     - 17.9 LSB^2
+     - test-top-noise-sweep
+   * - top_noise_minus12_lsb0
+     - -12 dBFS
+     - none
+     - 1.6 LSB^2
+     - test-top-noise-sweep
+
+The first pair of top_noise_var gives 221 LSB^2 and loads N, and the average
+has not yet forgotten it at the reads, so the model's mean lies above the
+141 LSB^2 that the converter noise alone gives. test-top-noise-sweep-more
+runs all nine combinations of level and noise.
 
 Random seeds
 ------------

@@ -111,6 +111,13 @@ module iw_top_tb;
 
   snapshot_t snapshots[$];
 
+  typedef struct {
+    longint clock;
+    logic [ApbAddrW-1:0] addr;
+  } timed_read_t;
+
+  timed_read_t timed_reads[$];
+
   function automatic void fail(input string text);
     errors++;
     if (errors <= 50) $display("ERROR %0t %s", $time, text);
@@ -454,6 +461,20 @@ module iw_top_tb;
       $fclose(fd);
     end
 
+    fd = $fopen({dir, "/reads.txt"}, "r");
+    if (fd != 0) begin
+      forever begin
+        timed_read_t item;
+        count = $fscanf(fd, "%d %h\n", item.clock, item.addr);
+        if (count <= 0) break;
+        if (count != 2) $fatal(1, "reads.txt line %0d unreadable", timed_reads.size());
+        if (timed_reads.size() != 0 && item.clock <= timed_reads[$].clock)
+          $fatal(1, "reads.txt line %0d out of order", timed_reads.size());
+        timed_reads.push_back(item);
+      end
+      $fclose(fd);
+    end
+
     fd = $fopen({dir, "/stall.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/stall.txt", dir);
     if ($fscanf(fd, "%s %d %d %d", mode, period, stalled, seed) != 4)
@@ -601,16 +622,44 @@ module iw_top_tb;
     $fwrite(snapshot_fd, " %0d\n", $signed(value));
   endtask
 
+  // register reads at the adc.hex line given in reads.txt, written to reads_out.txt
+  int reads_fd = 0;
+
+  task automatic take_read(input timed_read_t item);
+    logic [31:0] value;
+    wait_cycle(item.clock);
+    if (adc_done) fail($sformatf("timed read at clock %0d after the end of adc.hex", item.clock));
+    apb_read(item.addr, value);
+    $fwrite(reads_fd, "%0d %03h %0d\n", item.clock, item.addr, value);
+  endtask
+
   task automatic run_events();
     int next_event = 0;
     int next_snapshot = 0;
+    int next_read = 0;
+    longint snapshot_clock;
+    longint read_clock;
+    longint event_clock;
     if (snapshots.size() != 0) begin
       snapshot_fd = $fopen({dir, "/snapshot_counters.txt"}, "w");
       if (snapshot_fd == 0) $fatal(1, "cannot write %s/snapshot_counters.txt", dir);
     end
-    while (next_event < events.size() || next_snapshot < snapshots.size()) begin
-      if (next_snapshot < snapshots.size() && (next_event == events.size() ||
-          snapshots[next_snapshot].clock < events[next_event].clock - 32)) begin
+    if (timed_reads.size() != 0) begin
+      reads_fd = $fopen({dir, "/reads_out.txt"}, "w");
+      if (reads_fd == 0) $fatal(1, "cannot write %s/reads_out.txt", dir);
+    end
+    while (next_event < events.size() || next_snapshot < snapshots.size() ||
+           next_read < timed_reads.size()) begin
+      snapshot_clock = (next_snapshot < snapshots.size()) ? snapshots[next_snapshot].clock :
+          longint'(64'h7fff_ffff_ffff_ffff);
+      read_clock = (next_read < timed_reads.size()) ? timed_reads[next_read].clock :
+          longint'(64'h7fff_ffff_ffff_ffff);
+      event_clock = (next_event < events.size()) ? events[next_event].clock - 32 :
+          longint'(64'h7fff_ffff_ffff_ffff);
+      if (read_clock < snapshot_clock && read_clock < event_clock) begin
+        take_read(timed_reads[next_read]);
+        next_read++;
+      end else if (snapshot_clock < event_clock) begin
         take_snapshot(snapshots[next_snapshot]);
         next_snapshot++;
       end else begin
@@ -619,6 +668,7 @@ module iw_top_tb;
       end
     end
     if (snapshot_fd != 0) $fclose(snapshot_fd);
+    if (reads_fd != 0) $fclose(reads_fd);
   endtask
 
   task automatic wait_end();

@@ -35,6 +35,33 @@ TOP_TESTS += test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-
 RAM_UNWRITTEN_TESTS += test-top-four-aligned test-top-64-frames
 TOP_TESTS += test-top-four-aligned-unwritten test-top-64-frames-unwritten
 
+# per-carrier noise variance and reliability against the double-precision receiver; the sweep in
+# CI holds one corner per level and per converter noise, the grid runs outside CI
+TOP_TESTS += test-top-noise-var test-top-noise-sweep
+NOISE_SWEEP_CI := minus12_lsb3 minus18_lsb1 minus24_lsb1 minus12_lsb0
+NOISE_SWEEP_MORE := minus24_lsb3 minus24_lsb1 minus24_lsb0 minus18_lsb3 minus18_lsb1 minus18_lsb0 \
+  minus12_lsb3 minus12_lsb1 minus12_lsb0
+
+.PHONY: test-top-noise-var test-top-noise-sweep test-top-noise-sweep-more
+
+test-top-noise-var: $(TOP_SIM) pyenv
+	$(TOP_RUN) noise-var top_noise_var stream yes
+
+# each case's output is kept in its log, and the noise lines of all cases are repeated at the end
+define run_noise_group
+mkdir -p $(TOP_BUILD); rc=0; for name in $(1); do \
+  $(TOP_RUN) noise-$$name top_noise_$$name stream yes > $(TOP_BUILD)/noise-$$name.log 2>&1 || rc=1; \
+  cat $(TOP_BUILD)/noise-$$name.log; done; \
+for name in $(1); do grep -E '^(MEASURED (noise_var|reliability) |RESULT noise-)' \
+  $(TOP_BUILD)/noise-$$name.log; done; exit $$rc
+endef
+
+test-top-noise-sweep: $(TOP_SIM) pyenv
+	$(call run_noise_group,$(NOISE_SWEEP_CI))
+
+test-top-noise-sweep-more: $(TOP_SIM) pyenv
+	$(call run_noise_group,$(NOISE_SWEEP_MORE))
+
 .PHONY: test-top-fft-drop top-sim test-top-one-carrier test-top-snr30 test-top-four-aligned test-top-64-frames \
   test-top-random-stall \
   test-top-reset test-top-regs test-top-retune test-top-overflow test-top-restart \

@@ -3,6 +3,7 @@
 DIR/axis.txt    cycle tdata_hex tuser_hex tlast, one line per transfer; cycle
                 counts adc.hex lines
 DIR/counters.txt  register name and value per line, read at the end
+DIR/reads_out.txt  clock address value of the timed register reads (iwmodel.noise)
 """
 import argparse
 import os
@@ -628,6 +629,11 @@ def main(argv=None):
     if worst is not None:
         print(f"MEASURED worst_symbol_evm_db {worst[0]:.2f} carrier {worst[1]} frame {worst[2]} "
               f"data index {worst[3]}")
+    if "noise_check" in case:
+        from . import noise
+        failures = noise.check(case, args.dir, expected, symbols)
+        print("RESULT noise_var " + ("PASS" if not failures else "FAIL: " + "; ".join(failures)))
+        ok &= not failures
     if case_targets.get("drops_expected") and not any(
             carrier_counter(counters, c["id"], ("drop",)) for c in case["carriers"]):
         print("RESULT drops FAIL: overflow case produced no drop")

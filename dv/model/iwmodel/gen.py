@@ -8,6 +8,7 @@ Files in the output folder:
                 the clock is the adc.hex line at which the new setting is applied
   stall.txt     mode period stalled seed
   snapshot.txt  clock carrier, one line per carrier: counters read once its transmission ended
+  reads.txt     clock address, registers read at the given adc.hex line (iwmodel.noise)
   expected.npz  transmitted values for the checker, and the reference receivers' EVM and the
                 double-precision receiver's equalized symbols
 """
@@ -200,6 +201,10 @@ def main(argv=None):
         for cid, evm in ideal_rx.reference_evm(samples, case, expected).items():
             expected[f"c{cid}_ideal_evm_db"] = np.float64(evm)
             print(f"MEASURED ideal_evm_db carrier {cid} {evm:.2f}")
+    if "noise_check" in case:
+        from . import noise
+        clocks = noise.add_expected(case, samples, expected)
+        noise.write_reads(os.path.join(args.out, "reads.txt"), case, clocks)
     write_hex(os.path.join(args.out, "adc.hex"), samples)
     write_config(args.out, case)
     write_snapshots(os.path.join(args.out, "snapshot.txt"), expected)
