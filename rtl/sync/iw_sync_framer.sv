@@ -57,7 +57,8 @@ module iw_sync_framer
   logic [FreqWordW-1:0] angle_q[NumCarriers];
   logic signed [ThetaW-1:0] theta_q[NumCarriers];
   bin_shift_t shift_q[NumCarriers];
-  logic [3:0] fails_q[NumCarriers];
+  // packed, so the assertions can take its past value
+  logic [NumCarriers-1:0][3:0] fails_q;
   logic ref_wait_q[NumCarriers];
   logic check_q[NumCarriers];
   logic [NumCarriers-1:0] uncorrected_q;
@@ -310,9 +311,10 @@ module iw_sync_framer
         if (new_frame && (state_q[rc] == SyncTrack)) begin
           check_q[rc] <= 1'b1;
         end
+        // An S pass leaves the failure count, because the S check sees timing alone and a
+        // carrier whose frequency has run off still passes it. Only an R pass clears the count.
         if (check_pass) begin
           check_q[rc] <= 1'b0;
-          fails_q[rc] <= '0;
           frame_detected_o[rc] <= 1'b1;
         end
 
@@ -492,5 +494,15 @@ module iw_sync_framer
              !(derot_o.valid && derot_o.tag.first) || (derot_o.tag.kind != SymS) || s_frame_ok)
   `IW_ASSERT(result_not_lost_a, !(search_i.valid && result_q.valid && !result_take))
   `IW_ASSERT_KNOWN(state_known_a, state_q[rc])
+
+  // a passed s check never lowers the failure count
+  function automatic logic count_kept(logic [NumCarriers-1:0][3:0] now,
+                                      logic [NumCarriers-1:0][3:0] earlier, carrier_t carrier);
+    return now[carrier] >= earlier[carrier];
+  endfunction
+
+  `IW_ASSERT(s_pass_keeps_count_a, check_pass |=> count_kept(fails_q, $past(fails_q), $past(rc)))
+  `IW_PROVE(s_pass_keeps_count_p, !$past(check_pass) || count_kept(
+            fails_q, $past(fails_q), $past(rc)))
 
 endmodule
