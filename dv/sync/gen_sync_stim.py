@@ -16,6 +16,11 @@ Output folder:
                offset_tol is the largest error of the total offset in spacings)
   expect.txt   one line per carrier in cut mode, empty otherwise:
                trial carrier expected_r_start cut_center_late cut_first
+  checks.txt   one line per carrier in checks mode, empty otherwise:
+               trial carrier case frame
+               (case 0: the offset steps by +2 spacings at the start of that frame, so every
+               later R fails and every S passes; 1: the frame is faded to noise; 2: S is faded
+               to noise in that frame and every later one)
 """
 import argparse
 import os
@@ -40,6 +45,11 @@ HEAD_ROUNDS = ((15.0, False, (-3.85, -1.05, 1.75, 2.45)), (20.0, False, (-3.15, 
                (23.0, False, (-2.45, -1.75, 1.05, 3.15)), (15.0, True, (-2.45, -0.35, 1.05, 3.85)),
                (20.0, True, (-3.85, -1.75, 0.35, 3.15)), (23.0, True, (-3.15, -1.05, 1.75, 2.45)))
 STRONG_CANDIDATES = 32
+
+# checks in track: offset, fail_limit and case of each carrier, cases as in checks.txt
+CHECK_ROUNDS = (((0.3, 2, 0), (-1.7, 3, 0), (1.2, 3, 1), (-2.6, 2, 2)),
+                ((2.2, 1, 0), (-0.8, 0, 0), (3.4, 2, 1), (-3.3, 1, 2)))
+CHECK_STEP = 2.0
 
 
 def prbs(length):
@@ -78,7 +88,13 @@ def data_symbol(rng):
     return modulate(x)
 
 
-def carrier_signal(seed, samples, cfo, snr_db, frames, n_data, two_ray, pre=None, head_db=0.0):
+def carrier_signal(seed, samples, cfo, snr_db, frames, n_data, two_ray, pre=None, head_db=0.0,
+                   step=None, fades=()):
+    """One carrier's samples and the length of the data before its first S.
+
+    step is (first sample, offset added in spacings) for an offset that steps with a continuous
+    phase. fades lists (first, end) sample ranges where the signal is zero and only noise is left.
+    """
     rng = np.random.default_rng(seed)
     if pre is None:
         pre = int(rng.integers(1100, 2253))
@@ -94,8 +110,13 @@ def carrier_signal(seed, samples, cfo, snr_db, frames, n_data, two_ray, pre=None
         h = np.zeros(25, complex)
         h[0], h[24] = 1.0, 0.35 - 0.35j
         x = np.convolve(x, h / np.linalg.norm(h))[:samples]
+    for first, end in fades:
+        x[first:end] = 0.0
     n = np.arange(samples)
-    x = x * np.exp(2j * np.pi * cfo * n / N + 2j * np.pi * rng.uniform())
+    turns = cfo * n / N
+    if step is not None:
+        turns = turns + step[1] * np.maximum(n - step[0], 0) / N
+    x = x * np.exp(2j * np.pi * turns + 2j * np.pi * rng.uniform())
     if snr_db is not None:
         sigma2 = N / 768 / 10 ** (snr_db / 10)
         x = x + np.sqrt(sigma2 / 2) * (rng.standard_normal(samples) +
@@ -248,7 +269,8 @@ def split(cfo):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
-    parser.add_argument("--mode", choices=["directed", "campaign", "cut", "restart"], required=True)
+    parser.add_argument("--mode", choices=["directed", "campaign", "cut", "restart", "checks"],
+                        required=True)
     parser.add_argument("--trials", type=int, default=400)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
@@ -288,6 +310,12 @@ def main():
         cfos = [(0.0, False), (1.5, False), (-2.5, True), (3.0, False)]
         plan.append([(args.seed * 1000 + 40 + c, cfo, 30.0, 1, 4, ray, 3, -1, 0.0)
                      for c, (cfo, ray) in enumerate(cfos)])
+    elif args.mode == "checks":
+        # R of frame 3 is checked in the trial at any length of the data before the first S
+        samples = 25 * SYM
+        for index, row in enumerate(CHECK_ROUNDS):
+            plan.append([("checks", args.seed * 1000 + 60 + index * 4 + c, cfo, limit, case)
+                         for c, (cfo, limit, case) in enumerate(row)])
     elif args.mode == "cut":
         samples = 11 * SYM
         chosen = cut_carriers(args.seed, 4, samples, 4)
@@ -310,7 +338,8 @@ def main():
     clocks_per_trial = 4 * samples + 64
     with open(os.path.join(args.out, "samples.hex"), "w", encoding="utf-8") as hexfile, \
             open(os.path.join(args.out, "trials.txt"), "w", encoding="utf-8") as table, \
-            open(os.path.join(args.out, "expect.txt"), "w", encoding="utf-8") as expect:
+            open(os.path.join(args.out, "expect.txt"), "w", encoding="utf-8") as expect, \
+            open(os.path.join(args.out, "checks.txt"), "w", encoding="utf-8") as checks:
         for index, row in enumerate(plan):
             streams = []
             for c, entry in enumerate(row):
@@ -321,6 +350,22 @@ def main():
                     print(f"cut plateau: trial {index} carrier {c} seed {seed} S at {pre}, "
                           f"first eligible sample {cut_first}, middle {late} samples late, "
                           f"expected R window at {r_start}")
+                elif entry[0] == "checks":
+                    _, seed, cfo, limit, case = entry
+                    snr, frames, n_data, ray, withhold = 30.0, 1, 4, False, -1
+                    pre = int(np.random.default_rng(seed).integers(1100, 2253))
+                    frame = (n_data + 2) * SYM
+                    step, fades = None, ()
+                    if case == 0:
+                        step = (pre + frame, CHECK_STEP)
+                    elif case == 1:
+                        fades = ((pre + frame, pre + 2 * frame),)
+                    else:
+                        fades = tuple((pre + k * frame, pre + k * frame + SYM)
+                                      for k in range(1, samples // frame + 1))
+                    x, _ = carrier_signal(seed, samples, cfo, snr, frames, n_data, ray, pre,
+                                          step=step, fades=fades)
+                    checks.write(f"{index} {c} {case} 1\n")
                 else:
                     seed, cfo, snr, frames, n_data, ray, limit, withhold, head_db = entry
                     x, pre = carrier_signal(seed, samples, cfo, snr, frames, n_data, ray,

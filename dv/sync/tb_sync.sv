@@ -89,6 +89,28 @@ module tb_sync;
     $fclose(fd);
   endtask
 
+  // checks in track: case and first frame of each carrier, from the stimulus
+  int check_case [MaxTrials][NumCarriers];
+  int check_frame[MaxTrials][NumCarriers];
+
+  task automatic load_checks(string path);
+    int fd, index, carrier, kind, frame, got;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while (!$feof(
+        fd
+    )) begin
+      got = $fscanf(fd, "%d %d %d %d\n", index, carrier, kind, frame);
+      if (got != 4) begin
+        if (got > 0) $fatal(1, "unparsed line in %s", path);
+        break;
+      end
+      check_case[index][carrier]  = kind;
+      check_frame[index][carrier] = frame;
+    end
+    $fclose(fd);
+  endtask
+
   task automatic load_trials(string path);
     int fd, index, carrier, clock, count, start, q, nd, got, limit, held;
     real offset, frac, tol;
@@ -221,6 +243,10 @@ module tb_sync;
   int results_seen[NumCarriers];
   int lock_losses[NumCarriers];
   int reqs_with_loss[NumCarriers];
+  int s_frames[NumCarriers];
+  int fails_at_loss[NumCarriers];
+  int loss_with_fail[NumCarriers];
+  int loss_frame[NumCarriers];
 
   // slip at the start of an S, against the centres that the correlator finds
   int corr_rows[NumCarriers];
@@ -278,6 +304,10 @@ module tb_sync;
       results_seen[c] = 0;
       lock_losses[c] = 0;
       reqs_with_loss[c] = 0;
+      s_frames[c] = 0;
+      fails_at_loss[c] = -1;
+      loss_with_fail[c] = 0;
+      loss_frame[c] = -1;
       corr_rows[c] = 0;
       centres[c].delete();
       s_slip_frame[c] = -1;
@@ -332,6 +362,83 @@ module tb_sync;
         "MEASURED sync_restart_clock carrier=%0d head=D%0d clock=%0d data_starts=%0d sym_valid=%0d later_starts=%0d detections_after=%0d",
         c, restart_target[c], restart_clock[c], restart_starts[c], restart_sym_valid[c],
         restart_late_starts[c], restart_detects[c]);
+    return cause;
+  endfunction
+
+  // The check rule of the synchronization chapter applied to the check outcomes of each case,
+  // over frames 1 to 3, whose checks every trial reaches. Gives the frame of the lock loss (-1 for
+  // none), whether R's failure caused it, the rsearch_fail pulses up to it and the frames whose S
+  // check passes.
+  function automatic void predict_checks(int t, int c, output int lost, output int on_r,
+                                         output int pulses, output int passed);
+    int limit = (fail_limit[t][c] == 0) ? 1 : fail_limit[t][c];
+    int count = 0;
+    int kind = check_case[t][c];
+    int from = check_frame[t][c];
+    lost   = -1;
+    on_r   = 0;
+    pulses = 0;
+    passed = 0;
+    for (int f = 1; f <= 3 && lost < 0; f++) begin
+      bit s_ok = !(kind == 1 && f == from) && !(kind == 2 && f >= from);
+      bit r_ok = !(kind == 0 && f >= from) && !(kind == 1 && f == from);
+      if (s_ok) passed |= 1 << f;
+      else begin
+        count++;
+        if (count >= limit) lost = f;
+      end
+      if (lost < 0) begin
+        if (r_ok) count = 0;
+        else begin
+          pulses++;
+          count++;
+          if (count >= limit) begin
+            lost = f;
+            on_r = 1;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic string checks_cause(int t, int c);
+    int lost, on_r, pulses, passed;
+    string cause = "";
+    predict_checks(t, c, lost, on_r, pulses, passed);
+    if (fail_pulses[c] != pulses)
+      cause = $sformatf("%0d rsearch_fail pulses, %0d expected", fail_pulses[c], pulses);
+    else if ((s_frames[c] & 14) != passed)
+      cause = $sformatf(
+          "S checks passed in frames 0x%0h, 0x%0h expected", s_frames[c] & 14, passed
+      );
+    else if (lost < 0) begin
+      if (lock_losses[c] != 0 || restart_reqs[c] != 0)
+        cause = $sformatf(
+            "%0d lock losses and %0d restart requests, none expected",
+            lock_losses[c],
+            restart_reqs[c]
+        );
+      else if (status_o[c].state != SyncTrack) cause = "not in track";
+    end else begin
+      if (lock_losses[c] != 1) cause = $sformatf("%0d lock losses, 1 expected", lock_losses[c]);
+      else if (restart_reqs[c] != 1 || reqs_with_loss[c] != 1)
+        cause = "restart_req not once and together with lock_loss";
+      else if (loss_frame[c] != lost)
+        cause = $sformatf("lock lost in frame %0d, expected in frame %0d", loss_frame[c], lost);
+      else if (loss_with_fail[c] != on_r || fails_at_loss[c] != pulses)
+        cause = $sformatf(
+            "lock lost at rsearch_fail pulse %0d (with a pulse %0d), expected %0d (%0d)",
+            fails_at_loss[c],
+            loss_with_fail[c],
+            pulses,
+            on_r
+        );
+      else if (status_o[c].state != SyncSearch) cause = "not back in search";
+    end
+    $display(
+        "MEASURED sync_checks trial=%0d carrier=%0d case=%0d fail_limit=%0d rsearch_fail=%0d s_passed=0x%0h lock_loss=%0d loss_frame=%0d loss_at_fail=%0d expected_loss_frame=%0d",
+        t, c, check_case[t][c], fail_limit[t][c], fail_pulses[c], s_frames[c], lock_losses[c],
+        loss_frame[c], fails_at_loss[c], lost);
     return cause;
   endfunction
 
@@ -402,6 +509,8 @@ module tb_sync;
             "MEASURED sync_directed trial=%0d carrier=%0d withheld R of frame %0d: rsearch_fail=%0d lock_loss=%0d restart_req=%0d symbols=%0d",
             t, c, withhold[t][c], fail_pulses[c], lock_losses[c], restart_reqs[c],
             symbol_log[c].size());
+      end else if (mode == "checks") begin
+        if (cause == "") cause = checks_cause(t, c);
       end else if (mode == "directed") begin
         int expect_symbols = 2 + 2 * n_data[t][c];
         int expect_fails = withhold[t][c] > 0 ? 1 : 0;
@@ -590,7 +699,10 @@ module tb_sync;
           s_slip_frame[c] = int'(dut.u_framer.frame_q[c]);
         if (frame_detected_o[c]) begin
           if (detect_seen[c] == 0) detect_seen[c] = 1;
-          else s_checks[c]++;
+          else begin
+            s_checks[c]++;
+            s_frames[c] |= 1 << dut.u_framer.frame_q[c];
+          end
           if (dut.u_framer.kind_q[c] == SymS && s_slip_frame[c] == int'(dut.u_framer.frame_q[c]))
             s_slip_checks[c]++;
         end
@@ -619,7 +731,12 @@ module tb_sync;
           if (dut.u_framer.kind_q[c] == SymR) slip_kinds[c] |= 2;
           if (status_o[c].freq_loop != 0 || status_o[c].time_loop != 0) loop_jumps[c]++;
         end
-        if (lock_loss_o[c]) lock_losses[c]++;
+        if (lock_loss_o[c]) begin
+          lock_losses[c]++;
+          fails_at_loss[c] = fail_pulses[c];
+          loss_with_fail[c] = rsearch_fail_o[c];
+          loss_frame[c] = int'(dut.u_framer.frame_q[c]);
+        end
         if (lock_loss_o[c] && restart_req_o[c]) reqs_with_loss[c]++;
       end
       if (mode == "directed" && rsearch_o.valid && rsearch_o.pass && result_seen[rsearch_o.carrier] == 0)
@@ -697,6 +814,7 @@ module tb_sync;
     end
     load_trials({dir, "/trials.txt"});
     if (mode == "cut") load_expect({dir, "/expect.txt"});
+    if (mode == "checks") load_checks({dir, "/checks.txt"});
     hex_fd = $fopen({dir, "/samples.hex"}, "r");
     if (hex_fd == 0) $fatal(1, "cannot open samples");
     sample_i = '0;

@@ -5,15 +5,15 @@ SYNC_SRC := $(IW_ROOT)/rtl/iw_pkg.sv $(IW_ROOT)/rtl/iw_ram_1p.sv \
 SYNC_RUN := +verilator+rand+reset+2 +verilator+seed+$(SEED) $(RAM_PLUSARG)
 SYNC_WORK := $(SYNC_BUILD)$(RAM_SUFFIX)
 SYNC_RAM_TESTS := test-sync-unit test-sync-detect test-sync-cut-plateau test-sync-restart-clock \
-  test-sync-slip-on-s
+  test-sync-slip-on-s test-sync-track-checks
 
 UNIT_TESTS += test-sync-unit test-sync-detect test-sync-rsearch-margin test-sync-cut-plateau \
-  test-sync-restart-clock test-sync-slip-on-s
+  test-sync-restart-clock test-sync-slip-on-s test-sync-track-checks
 UNIT_TESTS += $(addsuffix -unwritten,$(SYNC_RAM_TESTS))
 RAM_UNWRITTEN_TESTS += $(SYNC_RAM_TESTS)
 
 .PHONY: test-sync-unit test-sync-detect test-sync-rsearch-margin test-sync-cut-plateau \
-  test-sync-restart-clock test-sync-slip-on-s
+  test-sync-restart-clock test-sync-slip-on-s test-sync-track-checks
 
 $(SYNC_TB): $(SYNC_SRC) $(IW_ROOT)/rtl/sync/iw_sync.f
 	mkdir -p $(SYNC_BUILD)
@@ -51,6 +51,15 @@ test-sync-restart-clock: $(SYNC_TB)
 	grep -q "^RESULT sync_restart PASS" $(SYNC_WORK)/restart.log
 	@$(call ram_lines,$(SYNC_WORK)/restart.log,sync_restart)
 	! grep -q "FAIL\|%Error" $(SYNC_WORK)/restart.log
+
+# R checks failing in track while S checks pass, a faded frame and faded S symbols, at fail
+# limits 0 to 3; lock lost exactly where the check rule puts it
+test-sync-track-checks: $(SYNC_TB)
+	$(PY) $(IW_ROOT)/dv/sync/gen_sync_stim.py --out $(SYNC_WORK)/checks --mode checks --seed $(SEED)
+	$(SYNC_TB) +stim=$(SYNC_WORK)/checks +mode=checks $(SYNC_RUN) | tee $(SYNC_WORK)/checks.log
+	grep -q "^RESULT sync_checks PASS" $(SYNC_WORK)/checks.log
+	@$(call ram_lines,$(SYNC_WORK)/checks.log,sync_checks)
+	! grep -q "FAIL\|%Error" $(SYNC_WORK)/checks.log
 
 # the directed frames with slips at the start of S and again without the measurements that order
 # them; the correlator's centres must be the same sample in both runs
