@@ -542,8 +542,8 @@ sign-extended to 32 bits.
      - RW
      - 0x00034000
      - [15:0] THRESHOLD, detection threshold of the synchronizer, and [19:16]
-       FAIL_LIMIT, consecutive failed checks in track that end tracking,
-       shadow
+       FAIL_LIMIT, failed checks in track since the last passed R check that
+       end tracking, shadow
    * - 0x10
      - LOOP
      - RW

@@ -461,10 +461,38 @@ R check. R passes when candidate 0 wins the integer offset search with the
 margin. R fails when it loses, and also when no result for R has arrived by
 p = 0 of the next S.
 
-A pass sets the carrier's failure count to zero, and every failure adds one.
-A failure in track pulses rsearch_fail only for R. When the count reaches
-fail_limit (0 acts as 1), lock_loss and restart_req are pulsed. A failure does
-not change the framing or the bin shift.
+Only a passed R check sets the carrier's failure count to zero. A passed S
+check leaves the count as it is (s_pass_keeps_count_a), because the S check
+sees timing alone and a carrier whose frequency has run off still passes it
+while every R check fails.
+Every failed check, S or R, adds one, and a failure in track pulses
+rsearch_fail only for R. When the count reaches fail_limit (0 acts as 1),
+lock_loss and restart_req are pulsed together, and with rsearch_fail when an
+R reached it. A failure does not change the framing or the bin shift.
+
+A result that arrives after p = 0 of the next S is dropped, so a late R
+counts as a failed R and never clears the count. Two failures of one carrier
+never meet in one clock, because an integer offset result waits a clock when
+it meets a sample of its carrier. A restart clears the count, and a check in
+the carrier's restart clock is not counted. The count is 0 when track is
+entered, because a detection clears it and the R that enters track passes.
+
+.. list-table:: Outcomes of the check rule in track, from frame 1 on
+   :header-rows: 1
+
+   * - Case
+     - Count after each check
+     - Lock lost
+   * - R fails in every frame, S passes
+     - one more after each R, unchanged after each S
+     - at the R of frame fail_limit
+   * - one frame faded, its S and R fail
+     - 1 after its S, 2 after its R, 2 after the next S, 0 after the next R
+     - at the faded S for fail_limit 1, at the faded R for 2, never for 3
+       or more, which includes the reset value of FAIL_LIMIT
+   * - S fails in every frame, R passes
+     - 1 after each S, 0 after each R
+     - at the first failed S for fail_limit 1, never for 2 or more
 
 In acquire, a failed R search or a missing result at p = 0 of the next S
 pulses rsearch_fail and restart_req.
@@ -659,6 +687,22 @@ EVM is the floor set by the intercarrier interference of the offset and by
 any channel noise. The EVM of a carrier within the specified offset of
 +-50 ppm is to be no more than 1 dB above that floor.
 
+Fades
+~~~~~
+
+A data symbol whose continual pilots fail the coherence test of iw_chest sends
+no measurement (channel estimator chapter, Measurements). During a fade the
+loops therefore receive nothing, and I, F and rho keep their values, because
+they change only on a measurement. The framer goes on framing, and the step
+at every period start still adds rho to tau, so the windows follow the held
+drift and the derotator the held frequency. The S and R checks of the faded
+frames fail and count. When the signal returns before the count reaches
+fail_limit, R passes with the held frequency and clears the count, and the
+loops go on from their held values. A one-frame fade fails two checks, so a
+carrier keeps its lock through it at fail_limit 3 or more. A fade that fails
+fail_limit checks before an R passes loses lock, and the carrier acquires
+again after the restart that restart_req asks for.
+
 Status
 ------
 
@@ -782,6 +826,14 @@ error of e spacings, 10 dB under the -38 dB EVM target.
        new detection
      - ``make test-sync-restart-clock``
      - 4 of 4 carriers
+   * - checks in track against the check rule: R failing while S passes
+       (offset stepped by +2 spacings at S of frame 1) at fail_limit 0 to 3,
+       a frame faded to noise at fail_limit 2 and 3, and every S from frame 1
+       faded to noise at fail_limit 1 and 2, at 30 dB SNR, with lock_loss
+       and restart_req pulsed together in the frame and at the rsearch_fail
+       pulse that the rule gives, and no lock loss where it gives none
+     - ``make test-sync-track-checks``
+     - 8 of 8 carriers
 
 The frequency loop, the timing loop with data measurements and the window
 steps after a detection are not run in closed loop at the unit level. They
