@@ -819,9 +819,9 @@ What is not proved
   another carrier's job is outside the proof, because the engine serves one
   job at a time.
 * The framer, derotator, integer offset search and loops of iw_sync have no
-  proof. The framer's placed_period_no_step_p is written for a proof, but no
-  harness reads the framer, so the property runs only as
-  placed_period_no_step_a in simulation.
+  proof. The framer's placed_period_no_step_p and s_pass_keeps_count_p are
+  written for a proof, but no harness reads the framer, so the properties run
+  only as placed_period_no_step_a and s_pass_keeps_count_a in simulation.
 * Delivery of data values through the output buffer is not proved, because
   the proof leaves the RAM data free. Progress of the output is not proved,
   because tready is free.

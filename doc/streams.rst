@@ -176,7 +176,7 @@ and interrupts.
      - an integer offset check failed
    * - lock_loss
      - iw_sync
-     - too many consecutive failed checks in track
+     - fail_limit failed checks in track since the last passed R check
    * - slip
      - iw_sync
      - the framer applied a sample slip

@@ -462,10 +462,9 @@ margin. R fails when it loses, and also when no result for R has arrived by
 p = 0 of the next S.
 
 Only a passed R check sets the carrier's failure count to zero. A passed S
-check leaves the count as it is (s_pass_keeps_count_a), because the S check
-sees timing alone and a carrier whose frequency has run off still passes it
-while every R check fails.
-Every failed check, S or R, adds one, and a failure in track pulses
+check leaves the count as it is, because the S check sees timing alone and a
+carrier whose frequency has run off still passes it while every R check
+fails. Every failed check, S or R, adds one, and a failure in track pulses
 rsearch_fail only for R. When the count reaches fail_limit (0 acts as 1),
 lock_loss and restart_req are pulsed together, and with rsearch_fail when an
 R reached it. A failure does not change the framing or the bin shift.

@@ -53,7 +53,7 @@ Features and tests
      - ``make test-sync-unit``, ``make test-sync-detect``,
        ``make test-sync-rsearch-margin``, ``make test-sync-cut-plateau``,
        ``make test-sync-restart-clock``, ``make test-sync-slip-on-s``,
-       ``make test-model-detect``, ``make formal-sync-corr-v0`` to ``v3``
+       ``make test-sync-track-checks``, ``make test-model-detect``, ``make formal-sync-corr-v0`` to ``v3``
      - detection at 3 dB over 400 trials, the detection rule in double
        precision after data, after silence and after stronger data, a
        plateau cut by the hold-off, data_start in a restart clock, search
@@ -391,7 +391,7 @@ machine, 76 s of them ``make test-top-64-frames-unwritten``.
      - feedback delays of stages 0 to 3 (512 to 64 words), before they have
        filled
      - 510, 254, 126, 62
-   * - ``make test-sync-NAME-unwritten``, each of the five
+   * - ``make test-sync-NAME-unwritten``, each of the six
      - correlator delay line of each carrier, from the carrier's first
        sample on
      - 1,536 each
