@@ -30,10 +30,14 @@ module iw_chest_cordic_iter
   logic half_q;
   logic toward_q;
   logic signed [Width-1:0] x_shift_q, y_shift_q;
+  logic x_round_q, y_round_q;
+  logic [$clog2(Width)-1:0] round_bit;
 
   // half-turn first step keeps the iterations inside their range
   logic flip;
   assign flip = vector_i ? x_i[Width-1] : (angle_i[15] ^ angle_i[14]);
+
+  assign round_bit = $clog2(Width)'(iter_q - 1'b1);
 
   logic toward;
   assign toward = vector_q ? (y_q < 0) : (z_q >= 0);
@@ -76,16 +80,19 @@ module iw_chest_cordic_iter
     end else if (busy_q && !half_q) begin
       x_shift_q <= x_q >>> iter_q;
       y_shift_q <= y_q >>> iter_q;
+      x_round_q <= (iter_q != '0) && x_q[round_bit];
+      y_round_q <= (iter_q != '0) && y_q[round_bit];
       toward_q  <= toward;
     end else if (busy_q) begin
-      // rotation drives z to zero, vectoring drives y to zero
+      // rotation drives z to zero, vectoring drives y to zero. The shifted terms are rounded
+      // half up by the bit below the shift, because a floor in every step biases the magnitude.
       if (toward_q) begin
-        x_q <= x_q - y_shift_q;
-        y_q <= y_q + x_shift_q;
+        x_q <= x_q - y_shift_q - Width'(y_round_q);
+        y_q <= y_q + x_shift_q + Width'(x_round_q);
         z_q <= z_q - signed'(CordicAtan[iter_q]);
       end else begin
-        x_q <= x_q + y_shift_q;
-        y_q <= y_q - x_shift_q;
+        x_q <= x_q + y_shift_q + Width'(y_round_q);
+        y_q <= y_q - x_shift_q - Width'(x_round_q);
         z_q <= z_q + signed'(CordicAtan[iter_q]);
       end
     end

@@ -22,15 +22,39 @@ module iw_chest_meas
   `include "iw_assert.svh"
 
   localparam int unsigned ProductW = 2 * SampleW + 1;
-  localparam int unsigned ScaledW = ProductW - 6;
-  localparam int unsigned AccW = CordicW;
   localparam int unsigned FifoDepth = 4;
-  localparam logic signed [16:0] TwoMagGain = 17'sd48334;
-  localparam logic signed [8:0] TwoMagGainHigh = 9'(TwoMagGain >>> 8);
-  localparam logic signed [8:0] TwoMagGainLow = 9'(TwoMagGain & 17'sd255);
-  localparam int unsigned MagProductW = CordicW + 9;
   localparam logic signed [17:0] RefDelayGain = 18'sd87381;
   localparam logic signed [11:0] SlopeGain = 12'sd706;
+
+  // The products enter the cordic whole with guard fraction bits, and the band sums are
+  // vectored unshifted, so the width holds sixteen products after two cordic gains.
+  localparam int unsigned GuardW = 2;
+  localparam int unsigned MeasW = ProductW + 5 + GuardW;
+  localparam int unsigned AccW = MeasW;
+
+  // The energy sum is scaled by the gain of the two passes, K^2 / 2 = 1.35590967344, so that the
+  // noise term is taken in cordic units. The constant is held to 40 fraction bits and applied
+  // with ScaleFrac of them, one bit per clock while the band sums are vectored, so its rounding
+  // stays below one product LSB for energy sums below 2^ScaleFrac.
+  localparam logic [40:0] GainSquareHalf = 41'd1490838452164;
+  localparam int unsigned ScaleFrac = EnergyW - 6;
+  localparam logic [40:0] ScaleRound = 41'(1) << (39 - ScaleFrac);
+  localparam logic [40:0] ScaleGainWide = (GainSquareHalf + ScaleRound) >> (40 - ScaleFrac);
+  localparam logic [ScaleFrac:0] ScaleGain = ScaleGainWide[ScaleFrac:0];
+  localparam int unsigned ScaleStepW = $clog2(ScaleFrac + 2);
+  localparam int unsigned EnergySumW = EnergyW + 1;
+  localparam int unsigned ScaleW = EnergySumW + GuardW + 2;
+
+  // coherence test for meas_o, 2 |S| > 9 / 16 (E_n + E_(n-1))
+  localparam logic [3:0] CoherentNum = 4'd9;
+
+  // 2 / K^2 at 16 fraction bits, for the noise term only, split in two bytes
+  localparam logic [15:0] NoiseGain = 16'd48334;
+  localparam logic [7:0] NoiseGainHigh = NoiseGain[15:8];
+  localparam logic [7:0] NoiseGainLow = NoiseGain[7:0];
+  localparam int unsigned NoiseProductW = ScaleW + 8;
+  localparam int unsigned NoiseShift = 16 + GuardW + 5;
+  localparam logic [NoiseProductW+8:0] NoiseRound = (NoiseProductW + 9)'(1) << (NoiseShift - 1);
 
   // per carrier: previous stored symbol and averages
   typedef struct packed {
@@ -345,11 +369,11 @@ module iw_chest_meas
   assign copy_finish = copy_active_q && (copy_step_q == 5'd16) && !copy_read_q && !copy_hold_q &&
                        !restart_i[copy_carrier_q];
 
-  // rotation requests, products rounded by 6 bits
+  // rotation requests
   typedef struct packed {
     logic upper;
-    logic signed [ScaledW-1:0] re;
-    logic signed [ScaledW-1:0] im;
+    logic signed [ProductW-1:0] re;
+    logic signed [ProductW-1:0] im;
     phase_t angle;
   } rot_req_t;
 
@@ -357,16 +381,12 @@ module iw_chest_meas
   logic [2:0] fifo_count_q;
   logic fifo_push, fifo_pop;
   rot_req_t fifo_in;
-  logic signed [ProductW:0] sum_re, sum_im;
-
-  assign sum_re = (ProductW + 1)'(cp2_rr_q) + (ProductW + 1)'(cp2_ii_q) + (ProductW + 1)'(32);
-  assign sum_im = (ProductW + 1)'(cp2_ir_q) - (ProductW + 1)'(cp2_ri_q) + (ProductW + 1)'(32);
   logic [1:0] fifo_slot;
   assign fifo_slot = 2'(fifo_count_q - 3'(fifo_pop));
   assign fifo_push = cp2_valid_q && pair_q;
   assign fifo_in.upper = cp2_index_q[3];
-  assign fifo_in.re = ScaledW'(sum_re >>> 6);
-  assign fifo_in.im = ScaledW'(sum_im >>> 6);
+  assign fifo_in.re = cp2_rr_q + cp2_ii_q;
+  assign fifo_in.im = cp2_ir_q - cp2_ri_q;
   assign fifo_in.angle = phase_t'(-((cp2_ramp_q + 26'sd2) >>> 2)) +
                          (pair_ref_q ? phase_t'(ContPilotRho[cp2_index_q]) : '0);
 
@@ -411,11 +431,11 @@ module iw_chest_meas
 
   state_e state_q, state_d;
   logic cordic_start, cordic_vector, cordic_busy, cordic_done;
-  logic signed [CordicW-1:0] cordic_x, cordic_y, cordic_x_out, cordic_y_out;
+  logic signed [MeasW-1:0] cordic_x, cordic_y, cordic_x_out, cordic_y_out;
   logic [15:0] cordic_angle, cordic_angle_out;
 
   iw_chest_cordic_iter #(
-      .Width(CordicW)
+      .Width(MeasW)
   ) u_cordic (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -435,11 +455,14 @@ module iw_chest_meas
   ref_sum_t ref_pending_q;
   logic rotate_upper_q;
   phase_t angle_upper_q, angle_lower_q, angle_sum_q;
-  logic signed [MagProductW-1:0] magnitude_high_q, magnitude_low_q;
-  logic signed [AccW:0] sum_total_re, sum_total_im;
+  logic signed [AccW-1:0] sum_total_re, sum_total_im;
+  logic [ScaleW-1:0] scale_q;
+  logic [ScaleW-1:0] coherent_floor;
+  logic signed [ScaleW:0] noise_term_q;
+  logic coherent_q;
 
-  assign sum_total_re = (AccW + 1)'(upper_re_q) + (AccW + 1)'(lower_re_q);
-  assign sum_total_im = (AccW + 1)'(upper_im_q) + (AccW + 1)'(lower_im_q);
+  assign sum_total_re = upper_re_q + lower_re_q;
+  assign sum_total_im = upper_im_q + lower_im_q;
   assign fifo_pop = (state_q == StIdle) && (fifo_count_q != '0);
 
   always_comb begin
@@ -453,16 +476,16 @@ module iw_chest_meas
       StIdle: begin
         if (fifo_count_q != '0) begin
           cordic_start = 1'b1;
-          cordic_x = CordicW'(fifo_q[0].re);
-          cordic_y = CordicW'(fifo_q[0].im);
+          cordic_x = MeasW'(fifo_q[0].re) <<< GuardW;
+          cordic_y = MeasW'(fifo_q[0].im) <<< GuardW;
           cordic_angle = fifo_q[0].angle;
           state_d = StRotate;
         end else if (done_pending_q && !cp1_valid_q && !cpr_valid_q && !mul_busy && !cp2_valid_q) begin
           if (pair_q && (done_info_q.kind == SymD)) begin
             cordic_start = 1'b1;
             cordic_vector = 1'b1;
-            cordic_x = CordicW'(upper_re_q >>> 2);
-            cordic_y = CordicW'(upper_im_q >>> 2);
+            cordic_x = upper_re_q;
+            cordic_y = upper_im_q;
             state_d = StVectorUpper;
           end else begin
             state_d = StFinish;
@@ -470,8 +493,8 @@ module iw_chest_meas
         end else if (ref_pending_q.valid && !done_pending_q) begin
           cordic_start = 1'b1;
           cordic_vector = 1'b1;
-          cordic_x = ref_pending_q.re;
-          cordic_y = ref_pending_q.im;
+          cordic_x = MeasW'(ref_pending_q.re);
+          cordic_y = MeasW'(ref_pending_q.im);
           state_d = StVectorRef;
         end
       end
@@ -484,8 +507,8 @@ module iw_chest_meas
         if (cordic_done) begin
           cordic_start = 1'b1;
           cordic_vector = 1'b1;
-          cordic_x = CordicW'(lower_re_q >>> 2);
-          cordic_y = CordicW'(lower_im_q >>> 2);
+          cordic_x = lower_re_q;
+          cordic_y = lower_im_q;
           state_d = StVectorLower;
         end
       end
@@ -493,8 +516,8 @@ module iw_chest_meas
         if (cordic_done) begin
           cordic_start = 1'b1;
           cordic_vector = 1'b1;
-          cordic_x = CordicW'(sum_total_re >>> 2);
-          cordic_y = CordicW'(sum_total_im >>> 2);
+          cordic_x = sum_total_re;
+          cordic_y = sum_total_im;
           state_d = StVectorSum;
         end
       end
@@ -559,11 +582,9 @@ module iw_chest_meas
         StVectorUpper: angle_upper_q <= cordic_angle_out;
         StVectorLower: angle_lower_q <= cordic_angle_out;
         StVectorSum: begin
-          angle_sum_q <= cordic_angle_out;
-          // the magnitude gain product is split in two bytes here and summed in StFinish,
-          // to keep a 34x17 multiply out of a single clock
-          magnitude_high_q <= MagProductW'(cordic_x_out) * MagProductW'(TwoMagGainHigh);
-          magnitude_low_q <= MagProductW'(cordic_x_out) * MagProductW'(TwoMagGainLow);
+          angle_sum_q  <= cordic_angle_out;
+          noise_term_q <= signed'({1'b0, scale_q}) - (ScaleW + 1)'(cordic_x_out);
+          coherent_q   <= (ScaleW + 1)'(cordic_x_out) > signed'({1'b0, coherent_floor});
         end
         StVectorRef: angle_sum_q <= cordic_angle_out;
         default: ;
@@ -601,23 +622,62 @@ module iw_chest_meas
   // finish: loop increment, delay, cumulative phase, noise
   prev_t done_prev;
   logic measured;
+  logic sent;
   logic signed [WinOffW-1:0] offset_step;
   logic signed [WinOffW-WinOffFracW-1:0] whole_step;
   logic signed [11:0] distance;
   logic signed [16:0] shift_distance_q;
   logic signed [28:0] slope_product_q;
-  logic [EnergyW+16:0] two_magnitude_q;
-  logic signed [EnergyW+2:0] pair_noise;
+  logic [ScaleW-1:0] noise_positive;
+  logic [NoiseProductW-1:0] noise_high_q, noise_low_q;
+  logic [NoiseProductW+8:0] noise_product;
   logic [NoiseW+1:0] pair_noise_q;
   logic [NoiseW+1:0] noise_old_q;
-  logic [EnergyW-1:0] prev_energy_q;
   phase_t phase_now;
   phase_t slope;
   logic signed [WinOffW-1:0] delay_now;
   logic signed [WinOffW-1:0] track_now;
 
   assign done_prev = prev_q[done_info_q.carrier];
+
+  // energy sum times K^2 / 2, lsb first, while the band sums are vectored
+  logic [EnergySumW-1:0] scale_energy_q;
+  logic [ScaleStepW-1:0] scale_step_q;
+  logic scale_busy;
+  logic scale_start;
+  logic scale_bit;
+  logic [ScaleW-1:0] scale_addend;
+
+  assign scale_busy = scale_step_q != '0;
+  assign scale_start = (state_q == StIdle) && (state_d == StVectorUpper);
+  assign scale_bit = ScaleGain[scale_step_q-1'b1];
+  assign scale_addend = scale_bit ? (ScaleW'(scale_energy_q) << (GuardW + 1)) : '0;
+
+  assign coherent_floor = ScaleW'(((ScaleW + 4)'(scale_q) * (ScaleW + 4)'(CoherentNum)) >> 4);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scale_step_q <= '0;
+    end else if (scale_start) begin
+      scale_step_q <= ScaleStepW'(1);
+    end else if (scale_step_q == ScaleStepW'(ScaleFrac + 1)) begin
+      scale_step_q <= '0;
+    end else if (scale_busy) begin
+      scale_step_q <= scale_step_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (scale_start) begin
+      scale_energy_q <= EnergySumW'(energy_q) + EnergySumW'(done_prev.energy);
+      scale_q <= '0;
+    end else if (scale_busy) begin
+      scale_q <= (scale_q + scale_addend) >> 1;
+    end
+  end
+
   assign measured = pair_q && (done_info_q.kind == SymD);
+  assign sent = measured && coherent_q;
   // The window offsets wrap at 256 samples and carry the drift fraction, so their difference is
   // taken modulo 2^16 and rounded to whole samples. The drift between two symbols stays far below
   // half a sample, so the rounded step is the number of samples slipped.
@@ -627,29 +687,38 @@ module iw_chest_meas
   assign slope = angle_upper_q - angle_lower_q;
   assign delay_now = WinOffW'((slope_product_q + 29'sd32768) >>> 16);
 
+  // noise term back from cordic units, 2 / K^2 and the 32 of the average, rounded
+  assign noise_positive = noise_term_q[ScaleW] ? '0 : ScaleW'(noise_term_q);
+  assign noise_product = ((NoiseProductW + 9)'(noise_high_q) << 8) +
+                         (NoiseProductW + 9)'(noise_low_q) + NoiseRound;
+
   always_ff @(posedge clk_i) begin
     if (state_q == StFinish) begin
       shift_distance_q <= 17'(done_info_q.bin_shift) * 17'(distance);
       slope_product_q <= 29'(signed'(slope)) * 29'(SlopeGain);
-      prev_energy_q <= done_prev.energy;
-      two_magnitude_q  <= ((EnergyW + 17)'(magnitude_high_q) <<< 8) + (EnergyW + 17)'(magnitude_low_q);
+      // the product is split in two bytes and summed in StFinish2, to keep the full multiply
+      // out of a single clock
+      noise_high_q <= NoiseProductW'(noise_positive) * NoiseProductW'(NoiseGainHigh);
+      noise_low_q <= NoiseProductW'(noise_positive) * NoiseProductW'(NoiseGainLow);
     end
     if (state_q == StFinish2) begin
-      pair_noise_q <= (pair_noise < 0) ? '0 : (NoiseW + 2)'(pair_noise >>> 5);
+      pair_noise_q <= (NoiseW + 2)'(noise_product >> NoiseShift);
       // a restart in this clock zeroes the average but also sets noise_fresh_q, so the copy
       // taken here is never used stale
       noise_old_q  <= noise_q[done_info_q.carrier];
     end
   end
 
-  assign pair_noise = (EnergyW + 3)'(energy_q) + (EnergyW + 3)'(prev_energy_q) -
-                      (EnergyW + 3)'(two_magnitude_q >> 8);
-
-  // the tracked offset adds the measured delay change, so the pilots follow the signal's drift
+  // The tracked offset adds the measured delay change, so the pilots follow the signal's drift.
+  // A pair that fails the coherence test takes the known bin-shift turn and no delay change,
+  // because its angles are those of noise.
   always_comb begin
-    if (measured) begin
+    if (sent) begin
       phase_now = done_prev.phase + angle_sum_q;
       track_now = done_prev.track + done_info_q.win_offset - done_prev.win_offset + delay_now;
+    end else if (measured) begin
+      phase_now = done_prev.phase + phase_t'(shift_distance_q <<< 6);
+      track_now = done_prev.track + done_info_q.win_offset - done_prev.win_offset;
     end else if (done_info_q.kind == SymD && done_info_q.data_index != '0 && done_prev.valid &&
                  done_prev.frame == done_info_q.frame) begin
       phase_now = done_prev.phase;
@@ -759,7 +828,7 @@ module iw_chest_meas
       done_o.phase <= phase_now;
       done_o.seg <= seg_now;
       meas_o <= '0;
-      if (finish && measured) begin
+      if (finish && sent) begin
         meas_o.valid <= 1'b1;
         meas_o.carrier <= done_info_q.carrier;
         meas_o.epoch <= done_info_q.epoch;
@@ -834,6 +903,9 @@ module iw_chest_meas
   localparam int unsigned MeasureClocks = 32'(MulSteps) + 3 + (FifoDepth + 4) * PassClocks;
   localparam int unsigned RestartsInMeasure = 1;
 
+  if (ScaleFrac + 1 >= 3 * PassClocks) begin : g_scale_margin
+    $error("the energy scaling of %0d clocks outlasts the three vectoring passes", ScaleFrac + 1);
+  end
   if (MeasureClocks >= NumBinsOut) begin : g_symbol_margin
     $error("a measurement of %0d clocks outlasts a symbol of %0d bins", MeasureClocks, NumBinsOut);
   end
@@ -875,6 +947,7 @@ module iw_chest_meas
             !(measure_window && measure_restarted_q && restart_i[done_info_q.carrier]))
 
   `IW_ASSERT(cordic_start_idle_a, !cordic_start || !cordic_busy)
+  `IW_ASSERT(scale_before_sum_a, !((state_q == StVectorSum) && cordic_done && scale_busy))
   `IW_ASSERT(noise_not_negative_a,
              !noise_update || noise_fresh_q[done_info_q.carrier] || !noise_next[NoiseW+2])
   `IW_ASSERT(rotation_fifo_no_overflow_a,
