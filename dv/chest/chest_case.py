@@ -87,7 +87,20 @@ CASES = {
     # every interpolation set on a flat channel, against the noiseless target
     "flat": dict(carriers=[0, 1, 2, 3], n_data=4, frames=3, snr_db=None, eps=0.0, ppm=0.0, q=0,
                  interp_set=[0, 1, 2, 3], seed=9, flat=True),
+    # noise variance against the estimator in double precision, carriers at -24, -18 and -12 dBFS
+    # with 0, 2, 16 and 145 LSB^2 of noise per bin, one restarted frame per pair of settings
+    "noise": dict(n_data=16, interp_set=2, seed=21, eps=0.01, noise_grid=True,
+                  levels=[-24.0, -18.0, -12.0], noise=[0.0, 2.0, 16.0, 145.0]),
+    # continual pilots without signal: zero and noise-only symbols after good ones, a silent frame
+    # and a noise-only frame, pilot SNR of 5.5 and 2 dB, and amplitude steps on either side of the
+    # coherence threshold
+    "fade": dict(n_data=16, interp_set=2, seed=22, eps=0.01, fade=True, level=-14.0, noise=145.0),
 }
+
+# pilot power per bin of a carrier at -14 dBFS, where 3 LSB rms of converter noise give 145 LSB^2
+# per bin and a pilot SNR of 50 dB
+PILOT_POWER_14DBFS = 145.0 * 10 ** 5.0
+COHERENT_FRACTION = 9.0 / 16.0
 
 # every single data symbol of these cases is held to the limit as well
 SYMBOL_LIMIT = {"early"}
@@ -195,6 +208,256 @@ def noise_model(symbols):
         pair = max(0.0, energy - 2 * abs(total)) / 32
         average = pair if average is None else average + (pair - average) / 16
     return average
+
+
+def pilot_amplitude(level_dbfs):
+    return math.sqrt(PILOT_POWER_14DBFS * 10 ** ((level_dbfs + 14.0) / 10.0))
+
+
+def rho_turns():
+    # known ratio of the pilot value to the Zadoff-Chu value, arg Z(v) + p(v) / 2
+    v = np.array(CONT_PILOTS)
+    return np.angle(ZC[v]) / (2 * np.pi) + (1 - SIGN[v]) / 4
+
+
+def pair_terms(cur, prev, dwin_tag, from_ref):
+    # E_n + E_(n-1) and |S| with the documented rotation alpha_i, in double precision
+    k = np.array(CONT_PILOTS) - DC
+    alpha = -k * wrap16(dwin_tag) / 256.0 / FFT_N
+    if from_ref:
+        alpha = alpha + rho_turns()
+    total = np.sum(cur * np.conj(prev) * np.exp(2j * np.pi * alpha))
+    energy = float(np.sum(np.abs(cur) ** 2) + np.sum(np.abs(prev) ** 2))
+    return energy, float(abs(total))
+
+
+def noise_reference(pairs):
+    # the documented average: each pair's value rounded to whole LSB^2, the first loaded, the
+    # rest averaged with a step rounded half up
+    average = None
+    for energy, magnitude in pairs:
+        sigma2 = math.floor(max(0.0, energy - 2 * magnitude) / 32 + 0.5)
+        average = sigma2 if average is None else average + math.floor((sigma2 - average + 8) / 16)
+    return average
+
+
+def stream_symbol(events, rng, c, epoch, kind, frame, m, win_tag, cycle, scale, h, phase, sigma2):
+    x = symbol_values(rng, kind, m)
+    stored = np.zeros(LAST_V - FIRST_V + 1, complex)
+    stored[4:4 + NUM_V] = scale * h * x * np.exp(2j * np.pi * phase) * \
+        np.exp(2j * np.pi * K * (win_tag / 256.0) / FFT_N)
+    if sigma2 > 0:
+        stored += math.sqrt(sigma2 / 2) * (rng.standard_normal(stored.size) +
+                                           1j * rng.standard_normal(stored.size))
+    stored_q = np.clip(np.round(stored.real), -32768, 32767) + \
+        1j * np.clip(np.round(stored.imag), -32768, 32767)
+    for idx, j in enumerate(range(FIRST_V, LAST_V + 1)):
+        events.append((cycle + idx, "B", [c, epoch, kind, frame % 256, m, win_tag, 0,
+                                          int(j == FIRST_V), int(j == LAST_V), j,
+                                          int(stored_q[idx].real), int(stored_q[idx].imag), 0]))
+    return cycle + LAST_V - FIRST_V, stored_q[np.array(CONT_PILOTS) + 4]
+
+
+def write_stimulus(out_dir, events, data):
+    events.sort(key=lambda e: (e[0], "GXYBSN".index(e[1])))
+    last = max(e[0] for e in events)
+    with open(os.path.join(out_dir, "stim.txt"), "w", encoding="utf-8") as handle:
+        for cycle, kind, fields in events:
+            handle.write(f"{kind} {cycle} " + " ".join(str(int(f)) for f in fields) + "\n")
+        handle.write(f"E {last + 30000}\n")
+    with open(os.path.join(out_dir, "truth.json"), "w", encoding="utf-8") as handle:
+        json.dump(data, handle)
+
+
+def gen_noise(case_name, out_dir):
+    # setting i runs on carrier i mod 4 as its (i div 4)-th frame, each after a restart; the
+    # window offset steps by one sample every fifth symbol, so the pilots are turned
+    p = CASES[case_name]
+    rng = np.random.default_rng(p["seed"])
+    n_data = p["n_data"]
+    grid = [(level, sigma2) for level in p["levels"] for sigma2 in p["noise"]]
+    events = []
+    segments = []
+    for c in range(4):
+        events.append((5, "G", [c, 1, n_data, p["interp_set"]]))
+        events.append((8, "X", [c, 1]))
+        start = 200 + c * 1061
+        h = channel(rng, c)
+        phase = rng.random()
+        for s, (level, sigma2) in enumerate(grid[c::4]):
+            epoch = 1 + s
+            scale = pilot_amplitude(level) * 3.0 / 4.0
+            base = s * (n_data + 3)
+            pilots = []
+            prev_tag = None
+            for pos in range(n_data + 2):
+                slot = base + pos
+                kind = KIND_S if pos == 0 else KIND_R if pos == 1 else KIND_D
+                m = pos - 2 if kind == KIND_D else 0
+                win_tag = 128 + 3 + 256 * (slot // 5)
+                if prev_tag is not None:
+                    phase += p["eps"] * (SYM_LEN + (win_tag - prev_tag) / 256.0) / FFT_N
+                prev_tag = win_tag
+                end, cp = stream_symbol(events, rng, c, epoch, kind, s, m, win_tag,
+                                        start + slot * CLOCKS_PER_SYMBOL, scale, h, phase, sigma2)
+                if kind == KIND_R:
+                    events.append((end + 6, "S", [c, epoch, s, 1, 0]))
+                if kind == KIND_D:
+                    pilots.append((win_tag, cp))
+            pairs = [pair_terms(cur[1], prev[1], cur[0] - prev[0], False)
+                     for prev, cur in zip(pilots, pilots[1:])]
+            segments.append({"carrier": c, "level": level, "noise": sigma2,
+                             "reference": noise_reference(pairs)})
+            events.append((end + 2000, "N", [c]))
+            if s < len(grid[c::4]) - 1:
+                events.append((end + 3000, "X", [c, epoch + 1]))
+    write_stimulus(out_dir, events, {"case": case_name, "segments": segments})
+
+
+def check_noise(case_name, data, log):
+    failures = []
+    readings = {}
+    with open(log, encoding="utf-8") as handle:
+        for line in handle:
+            parts = line.split()
+            if parts and parts[0] == "NOISE":
+                readings.setdefault(int(parts[2]), []).append(int(parts[3]))
+            elif parts and (parts[0] in ("ERROR", "FATAL") or "%Error" in line or
+                            "Assertion failed" in line):
+                failures.append("testbench: " + line.strip())
+    worst_abs = worst_rel = 0.0
+    count = {}
+    for seg in data["segments"]:
+        c = seg["carrier"]
+        index = count.get(c, 0)
+        count[c] = index + 1
+        if index >= len(readings.get(c, [])):
+            failures.append(f"carrier {c}: no noise reading for frame {index}")
+            continue
+        got, want = readings[c][index], seg["reference"]
+        error = abs(got - want)
+        relative = error / max(want, 1)
+        worst_abs = max(worst_abs, error)
+        worst_rel = max(worst_rel, relative)
+        limit = max(1.0, 0.02 * want)
+        print(f"MEASURED chest_{case_name} carrier {c} at {seg['level']:.0f} dBFS with "
+              f"{seg['noise']:.0f} LSB^2 per bin: NOISE_VAR {got} (reference {want}, limit {limit:.1f})")
+        if error > limit:
+            failures.append(f"carrier {c} at {seg['level']:.0f} dBFS, {seg['noise']:.0f} LSB^2: "
+                            f"NOISE_VAR {got}, reference {want}")
+    print(f"MEASURED chest_{case_name} worst absolute error: {worst_abs:.0f} LSB^2")
+    print(f"MEASURED chest_{case_name} worst relative error: {100 * worst_rel:.1f} %")
+    for f in failures[:20]:
+        print("FAIL", f)
+    print(f"RESULT chest_{case_name} {'PASS' if not failures else 'FAIL'}")
+    return 0 if not failures else 1
+
+
+FADE_FRAMES = [
+    ["good", "good"] + ["good"] * 4 + ["zero"] * 3 + ["good"] + ["noise"] * 2 + ["good"] * 2 +
+    [("gain", 1 / 3), "good", ("gain", 0.3), "good"],
+    ["zero"] * 18,
+    ["good", "good"] + ["good"] * 2 + [("snr", 5.5)] * 6 + [("snr", 2.0)] * 4 + ["good"] * 4,
+    ["noise"] * 18,
+    ["good"] * 18,
+]
+
+
+def gen_fade(case_name, out_dir):
+    p = CASES[case_name]
+    rng = np.random.default_rng(p["seed"])
+    n_data = p["n_data"]
+    events = [(5, "G", [0, 1, n_data, p["interp_set"]]), (8, "X", [0, 1])]
+    start = 200
+    h = channel(rng, 0)
+    phase = rng.random()
+    amplitude = pilot_amplitude(p["level"]) * 3.0 / 4.0
+    symbols = []
+    prev_tag = None
+    for frame, modes in enumerate(FADE_FRAMES):
+        prev = None
+        for pos, mode in enumerate(modes):
+            slot = frame * (n_data + 2) + pos
+            kind = KIND_S if pos == 0 else KIND_R if pos == 1 else KIND_D
+            m = pos - 2 if kind == KIND_D else 0
+            win_tag = 128 + 3 + 256 * (slot // 5)
+            distance = SYM_LEN + (0 if prev_tag is None else (win_tag - prev_tag) / 256.0)
+            if prev_tag is not None:
+                phase += p["eps"] * distance / FFT_N
+            prev_tag = win_tag
+            name = mode if isinstance(mode, str) else mode[0]
+            scale, sigma2 = amplitude, p["noise"]
+            if name == "zero":
+                scale, sigma2 = 0.0, 0.0
+            elif name == "noise":
+                scale = 0.0
+            elif name == "gain":
+                scale = amplitude * mode[1]
+            elif name == "snr":
+                sigma2 = pilot_amplitude(p["level"]) ** 2 / 10 ** (mode[1] / 10)
+            end, cp = stream_symbol(events, rng, 0, 1, kind, frame, m, win_tag,
+                                    start + slot * CLOCKS_PER_SYMBOL, scale, h, phase, sigma2)
+            if kind == KIND_R:
+                events.append((end + 6, "S", [0, 1, frame, 1, 0]))
+            if kind == KIND_D:
+                energy, magnitude = pair_terms(cp, prev[1], win_tag - prev[0], m == 0)
+                ratio = 2 * magnitude / energy if energy > 0 else 0.0
+                if abs(ratio - COHERENT_FRACTION) < 0.005:
+                    raise SystemExit(f"fade case: pair ratio {ratio:.4f} too close to the threshold")
+                symbols.append({"frame": frame, "m": m, "end": end, "mode": name,
+                                "prev_mode": prev[2], "ratio": ratio,
+                                "sent": ratio > COHERENT_FRACTION,
+                                "phase": wrap16(round(p["eps"] * distance / FFT_N * 65536))})
+            prev = (win_tag, cp, name)
+    write_stimulus(out_dir, events, {"case": case_name, "symbols": symbols})
+
+
+def check_fade(case_name, data, log):
+    failures = []
+    meas = []
+    with open(log, encoding="utf-8") as handle:
+        for line in handle:
+            parts = line.split()
+            if parts and parts[0] == "MEAS":
+                meas.append([int(x) for x in parts[1:]])
+            elif parts and (parts[0] in ("ERROR", "FATAL") or "%Error" in line or
+                            "Assertion failed" in line):
+                failures.append("testbench: " + line.strip())
+    data_meas = [x for x in meas if x[3] == 0]
+    claimed = set()
+    tally = {}
+    worst_phase = 0
+    for sym in data["symbols"]:
+        mine = [i for i, x in enumerate(data_meas) if sym["end"] < x[0] <= sym["end"] + 400]
+        claimed.update(mine)
+        key = f"{sym['prev_mode']} to {sym['mode']}"
+        sent, want = len(mine), int(sym["sent"])
+        entry = tally.setdefault(key, [0, 0, 0])
+        entry[0] += 1
+        entry[1] += sent
+        entry[2] += want
+        if sent != want:
+            failures.append(f"frame {sym['frame']} D{sym['m']} ({key}, 2|S|/E {sym['ratio']:.3f}): "
+                            f"{sent} measurements, want {want}")
+        elif sent and sym["mode"] == "good" and sym["prev_mode"] == "good":
+            worst_phase = max(worst_phase, abs(wrap16(data_meas[mine[0]][4] - sym["phase"])))
+    if len(claimed) != len(data_meas):
+        failures.append(f"{len(data_meas) - len(claimed)} measurements of no data symbol")
+    for key, (pairs, sent, want) in sorted(tally.items()):
+        print(f"MEASURED chest_{case_name} pairs {key}: {pairs}, measurements sent {sent} "
+              f"(expected {want})")
+    for sym in data["symbols"]:
+        if sym["mode"] == "gain" or sym["prev_mode"] == "gain":
+            print(f"MEASURED chest_{case_name} amplitude step, frame {sym['frame']} D{sym['m']}: "
+                  f"2|S|/E {sym['ratio']:.3f}, measurement {'expected' if sym['sent'] else 'not expected'}")
+    print(f"MEASURED chest_{case_name} phase increment worst error between good symbols: "
+          f"{worst_phase} (2^-16 turn)")
+    if worst_phase > 40:
+        failures.append(f"phase increment error {worst_phase}")
+    for f in failures[:20]:
+        print("FAIL", f)
+    print(f"RESULT chest_{case_name} {'PASS' if not failures else 'FAIL'}")
+    return 0 if not failures else 1
 
 
 def gen_cordic(case_name, out_dir):
@@ -307,6 +570,10 @@ def check_cordic(expect, meas, restarts, failures):
 
 def gen(case_name, out_dir):
     p = CASES[case_name]
+    if p.get("noise_grid") or p.get("fade"):
+        os.makedirs(out_dir, exist_ok=True)
+        (gen_noise if p.get("noise_grid") else gen_fade)(case_name, out_dir)
+        return
     if p.get("cordic"):
         os.makedirs(out_dir, exist_ok=True)
         gen_cordic(case_name, out_dir)
@@ -477,6 +744,10 @@ def gen(case_name, out_dir):
 def check(case_name, out_dir, log):
     with open(os.path.join(out_dir, "truth.json"), encoding="utf-8") as handle:
         data = json.load(handle)
+    if "segments" in data:
+        return check_noise(case_name, data, log)
+    if "symbols" in data:
+        return check_fade(case_name, data, log)
     truth, expect, sets = data["truth"], data["expect"], data["sets"]
     failures = []
     res, meas, ends, restarts = [], [], [], []

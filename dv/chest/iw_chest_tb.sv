@@ -76,6 +76,7 @@ module iw_chest_tb;
       "G": n = $fscanf(stim, "%d %d %d %d\n", field[0], field[1], field[2], field[3]);
       "X": n = $fscanf(stim, "%d %d\n", field[0], field[1]);
       "Y": n = $fscanf(stim, "%d %d %d %d\n", field[0], field[1], field[2], field[3]);
+      "N": n = $fscanf(stim, "%d\n", field[0]);
       "E": begin
         end_cycle = at;
         n = 0;
@@ -185,6 +186,9 @@ module iw_chest_tb;
             restart[field[0]] = 1'b1;
             epoch[field[0]]   = epoch_t'(field[1]);
             log_restart(field[0], field[1]);
+          end
+          "N": begin
+            $fdisplay(log_file, "NOISE %0d %0d %0d", cycle, field[0], noise_var[field[0]]);
           end
           "Y": begin
             relative_armed = 1'b1;

@@ -1,5 +1,5 @@
 CHEST_BUILD := $(BUILD)/chest
-CHEST_CASES := basic full drift rfail restart sets flat refsum rback wrap early drop cordic popclock
+CHEST_CASES := basic full drift rfail restart sets flat refsum rback wrap early drop cordic popclock noise fade
 CHEST_SIM := $(CHEST_BUILD)/obj/Viw_chest_tb
 
 UNIT_TESTS += $(addprefix test-chest-,$(CHEST_CASES))
