@@ -223,12 +223,37 @@ overwrites the capture, comes a whole frame later.
 Measurements
 ~~~~~~~~~~~~
 
-meas_o pulses once for every data symbol that has a valid previous symbol,
-with from_ref low, phase_inc the loop increment and delay the delay change
-d. Its carrier and epoch are those of the symbol. D0 after a failed check,
-and a data symbol whose previous data symbol is missing, send nothing and
-take the cumulative phase of their previous symbol (or 0 at D0). Their
-tracked offset is T_(n-1) + (W_n - W_(n-1)), or W_n at D0.
+meas_o pulses once for every data symbol that has a valid previous symbol
+and passes the coherence test below, with from_ref low, phase_inc the loop
+increment and delay the delay change d. Its carrier and epoch are those of
+the symbol. D0 after a failed check, and a data symbol whose previous data
+symbol is missing, send nothing and take the cumulative phase of their
+previous symbol (or 0 at D0). Their tracked offset is
+T_(n-1) + (W_n - W_(n-1)), or W_n at D0.
+
+The coherence test passes when
+
+.. math::
+
+   2 |S| > \tfrac{9}{16} \left(E_n + E_{n-1}\right)
+
+with the energies of the noise variance below. The comparison is strict, so
+a pair without energy (ADC input zero) fails it. For a signal power P and a
+noise power N per pilot, 2 |S| / (E_n + E_(n-1)) is about P / (P + N), while
+for noise alone |S| is small against the energies. The fraction 9/16 is
+chosen so that the test passes at the operating point and almost never on
+noise alone. A Monte Carlo of 200,000 pairs of sixteen pilots
+(``make test-chest-fade``) gives pass rates of 99.96 % at a pilot SNR of
+5.5 dB, which is a data SNR of 3 dB, 77 % at 2 dB and 0.29 % for noise alone.
+
+A data symbol that fails the test sends no measurement, but the rest of its
+measurement step is that of a measured symbol, with two exceptions. Its
+cumulative phase is Phi_(n-1) + 64 q D, the bin-shift turn with a loop
+increment of zero, and its tracked offset is T_(n-1) + (W_n - W_(n-1)) with
+no delay change. The angles of a pair without signal are those of noise, and
+would otherwise turn the pilots of the neighbouring symbols in the
+interpolation. The pair still updates the noise average, because its noise
+term E_n + E_(n-1) - 2 |S| is then the noise alone.
 
 After every passed R, once the reference job has read R, meas_o pulses with
 from_ref high, phase_inc zero and delay the absolute window delay of R
@@ -272,24 +297,44 @@ Between two data symbols of one frame the noise of the pair is
    \hat\sigma^2 = \max\bigl(0,\; E_n + E_{n-1} - 2 |S|\bigr) / 32
 
 which is the mean of |Y_n - Y_(n-1) e^(j theta)|^2 / 2 over the sixteen
-pilots for the best common rotation. The pair R to D0 gives no noise value
-because the two symbols carry pilots of different amplitude. The carrier's
-average is N <- N + ((sigma^2 - N) >>> 4), and the first value after a
-restart loads N directly. noise_var_o[c] is N, saturated to 32 bits, and
-every RE of a job carries the value of its carrier at the job's start.
+pilots for the best common rotation, rounded to the nearest integer (half
+up). The pair R to D0 gives no noise value because the two symbols carry
+pilots of different amplitude. The carrier's average is
+N <- N + ((sigma^2 - N) >>> 4), and the first value after a restart loads N
+directly. noise_var_o[c] is N, saturated to 32 bits, and every RE of a job
+carries the value of its carrier at the job's start.
+
+The noise term of a strong carrier is a small difference of two large
+numbers. At a pilot SNR of 50 dB it is about 10^-5 of E_n + E_(n-1), and
+with the converter's quantization alone 10^-7. The energies are exact sums
+of integer products, and |S| is taken without rounding of the products, so
+the term is computed in CORDIC units as described under CORDIC. Against the
+estimator computed in double precision from the same bins, NOISE_VAR is
+within 1 LSB^2, 0.7 % at most, for carriers at levels equivalent to -24 to
+-12 dBFS with 0 to 145 LSB^2 of noise per bin (``make test-chest-noise``,
+whose limit is the larger of 1 LSB^2 and 2 %).
 
 CORDIC
 ~~~~~~
 
 The angles and the rotations of the measurement come from one iterative
-CORDIC shared in time. It has 34-bit signed x and y, a 16-bit angle, and 16
+CORDIC shared in time. It has 40-bit signed x and y, a 16-bit angle, and 16
 iterations with the arctangents atan(2^-i) of the generated table. A first
 step turns the vector by half a turn when x < 0 (vectoring) or when the angle
 lies in [1/4, 3/4) turn (rotation), so the iterations converge. The products
-P_i are rounded by 6 bits before rotation and the band sums are shifted right
-by 2 bits before vectoring. Angles are exact to about 2^-14 turn. The gain of 1.6468 per pass
-is compensated where a magnitude is used. Each iteration takes two clocks
-(shift, then add), so a pass occupies the CORDIC for 34 clocks.
+P_i enter whole with two guard fraction bits, the band sums are vectored
+unshifted, and the reference sums enter sign-extended. Each micro-rotation
+rounds its shifted terms half up by the bit below the shift. Angles are
+exact to about 2^-14 turn. Each iteration takes two clocks (shift, then
+add), so a pass occupies the CORDIC for 34 clocks.
+
+A pass scales the magnitude by K = 1.6468, so the vectoring of S returns
+K^2 |S| with K^2 = 2.711819. Rather than scaling that magnitude back, the
+energy sum E_n + E_(n-1) is multiplied by K^2 / 2 = 1.3559097 with 32
+fraction bits, one bit per clock while the three vectoring passes run. The
+difference of the two is the noise term in CORDIC units, and it is brought
+back to LSB^2 with 2 / K^2 as 48,334 / 2^16, whose rounding scales only the
+noise term. The coherence test compares the same two quantities.
 
 Jobs
 ----

@@ -72,13 +72,17 @@ Features and tests
    * - Channel estimation
      - ``make test-chest-basic``, ``full``, ``drift``, ``rfail``,
        ``restart``, ``sets``, ``refsum``, ``rback``, ``wrap``, ``flat``,
-       ``early``, ``drop``, ``cordic``, ``popclock`` (each as
-       ``make test-chest-NAME``), ``make formal-chest-write-v0`` to ``v3``,
-       ``make formal-chest-jobs-v0`` to ``v3``, ``make formal-chest-meas-v0``
-       and ``v1``, ``make formal-chest-engine-v0`` and ``v1``
+       ``early``, ``drop``, ``cordic``, ``popclock``, ``noise``, ``fade``
+       (each as ``make test-chest-NAME``), ``make formal-chest-write-v0`` to
+       ``v3``, ``make formal-chest-jobs-v0`` to ``v3``,
+       ``make formal-chest-meas-v0`` and ``v1``, ``make formal-chest-engine-v0``
+       and ``v1``
      - pilots, interpolation sets on flat channels, common phase, noise
-       variance, reference jobs across restarts, R symbols of two carriers
-       back to back, windows placed before R's correction (early by 15 and
+       variance against the estimator in double precision from -24 to
+       -12 dBFS and from 0 to 145 LSB^2 per bin, no measurement from pilots
+       without signal (zero, noise alone, a silent and a noise-only frame)
+       and the coherence threshold on both sides, reference jobs across
+       restarts, R symbols of two carriers back to back, windows placed before R's correction (early by 15 and
        68 samples, late by 22, every symbol to -38 dB), stale bits after lost
        data symbols and a lost R, a restart in every clock of a reference
        sum's CORDIC pass and in the first four clocks of a reference job,
@@ -290,7 +294,7 @@ machine, 76 s of them ``make test-top-64-frames-unwritten``.
    * - ``make test-chest-popclock-unwritten``
      - measurement store (u_meas.u_store_ram), from address 80
      - 16
-   * - the other 13 ``make test-chest-NAME-unwritten``,
+   * - the other 15 ``make test-chest-NAME-unwritten``,
        ``make test-eq-unwritten``
      - none
      - 0

@@ -412,6 +412,23 @@ def gen_fade(case_name, out_dir):
     write_stimulus(out_dir, events, {"case": case_name, "symbols": symbols})
 
 
+def coherence_rates(case_name, trials=200000):
+    # pass rate of the coherence test on pairs of sixteen pilots with a common channel and
+    # independent noise of unit power, by pilot SNR
+    rng = np.random.default_rng(5)
+    for snr_db in (None, 2.0, 5.5):
+        power = 0.0 if snr_db is None else 10 ** (snr_db / 10)
+        signal = math.sqrt(power) * np.exp(2j * np.pi * rng.random((trials, 16)))
+        pair = [signal + math.sqrt(0.5) * (rng.standard_normal((trials, 16)) +
+                                          1j * rng.standard_normal((trials, 16))) for _ in range(2)]
+        magnitude = np.abs(np.sum(pair[0] * np.conj(pair[1]), axis=1))
+        energy = np.sum(np.abs(pair[0]) ** 2 + np.abs(pair[1]) ** 2, axis=1)
+        rate = 100 * float(np.mean(2 * magnitude > COHERENT_FRACTION * energy))
+        label = "noise alone" if snr_db is None else f"pilot SNR {snr_db} dB"
+        print(f"MEASURED chest_{case_name} coherence test passed, {label}: {rate:.2f} % "
+              f"of {trials} pairs")
+
+
 def check_fade(case_name, data, log):
     failures = []
     meas = []
@@ -450,6 +467,7 @@ def check_fade(case_name, data, log):
         if sym["mode"] == "gain" or sym["prev_mode"] == "gain":
             print(f"MEASURED chest_{case_name} amplitude step, frame {sym['frame']} D{sym['m']}: "
                   f"2|S|/E {sym['ratio']:.3f}, measurement {'expected' if sym['sent'] else 'not expected'}")
+    coherence_rates(case_name)
     print(f"MEASURED chest_{case_name} phase increment worst error between good symbols: "
           f"{worst_phase} (2^-16 turn)")
     if worst_phase > 40:
