@@ -329,9 +329,10 @@ exact to about 2^-14 turn. Each iteration takes two clocks (shift, then
 add), so a pass occupies the CORDIC for 34 clocks.
 
 A pass scales the magnitude by K = 1.6468, so the vectoring of S returns
-K^2 |S| with K^2 = 2.711819. Rather than scaling that magnitude back, the
-energy sum E_n + E_(n-1) is multiplied by K^2 / 2 = 1.3559097 with 32
-fraction bits, one bit per clock while the three vectoring passes run. The
+K^2 |S| with K^2 = 2.711819, in units of a quarter product LSB because of the
+guard bits. Rather than scaling that magnitude back, the energy sum
+E_n + E_(n-1) is multiplied by K^2 / 2 = 1.3559097 with 32 fraction bits into
+the same units, one bit per clock while the three vectoring passes run. The
 difference of the two is the noise term in CORDIC units, and it is brought
 back to LSB^2 with 2 / K^2 as 48,334 / 2^16, whose rounding scales only the
 noise term. The coherence test compares the same two quantities.
