@@ -118,7 +118,9 @@ margin, and q' is zero. On a failed check in track the bin shift is kept.
 Measurements
 ------------
 
-iw_chest pulses track_meas_t once per data symbol (from_ref low) with the
+iw_chest pulses track_meas_t (from_ref low) for a data symbol whose
+previous stored symbol is valid and whose continual pilots pass the coherence
+test of the channel estimator chapter (Measurements), with the
 common phase increment from the previous stored symbol of the carrier, with
 the rotations of the window-offset difference and of the bin shift removed,
 and delay, the change of tau since that symbol minus the difference of the
