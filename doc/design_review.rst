@@ -381,6 +381,41 @@ the last column says otherwise.
        because its routing, antenna and hold steps are what sign-off checks.
      - ``make pnr PNR_UNIT=eq``, ``make pnr PNR_UNIT=csr``,
        ``make pnr-report``
+   * - DR31
+     - One carrier at -14 dBFS with 3 LSB RMS of white converter noise (about
+       145 LSB^2 per bin, pilot SNR about 50 dB) read NOISE_VAR 6 where
+       about 170 was expected, and 0 at -12 dBFS, so every reliability was
+       too high or 255. The magnitude of S was scaled back with 2 / K^2 at
+       16 fraction bits, 8.2e-6 too large, and the products were rounded by
+       6 bits and the band sums shifted by 2 bits before the CORDIC, which
+       floored every micro-rotation. At that SNR the noise term is about
+       1e-5 of E_n + E_(n-1), so these errors cancelled it.
+     - high
+     - The products enter the CORDIC whole with two guard bits, each
+       micro-rotation rounds, the energy sum is scaled by K^2 / 2 into
+       CORDIC units before the difference is taken, and only the small
+       noise term is scaled back. NOISE_VAR is within 1 LSB^2 or 0.7 % of
+       the estimator from -24 to -12 dBFS and 0 to 145 LSB^2 per bin.
+     - ``make test-chest-noise``, ``make test-top-noise-var``,
+       ``make test-top-noise-sweep``
+   * - DR32
+     - A carrier in track, silent for one frame, then back with the same
+       timing. The data symbols of the silent frame still had a previous
+       symbol and sent loop measurements of zero or noise (a zero vector
+       vectors to the sum of the arctangent table), so the frequency loop
+       moved by up to 0.56 spacings. Every later R check failed, but each
+       passed S check cleared the failure count, so the carrier stayed in
+       track and delivered wrong, unflagged symbols for good.
+     - high
+     - A data symbol sends its loop measurement only when
+       2 |S| > 9/16 (E_n + E_(n-1)), so during a fade the loops hold their
+       values. Only a passed R check clears the failure count, and every
+       failed check adds one, so a carrier whose R keeps failing loses lock
+       at fail_limit.
+     - ``make test-chest-fade``, ``make test-sync-track-checks``,
+       ``make test-top-fade-a``, ``make test-top-fade-b``,
+       ``make test-top-fade-c``, ``make test-top-fade-c-offsets``,
+       ``make test-top-fade-long``
 
 Review of the changes
 ---------------------
