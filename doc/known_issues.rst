@@ -17,12 +17,13 @@ Failing tests
      - Reason
    * - ``make synth`` fails
      - Outside CI, on hold before placement only. The whole netlist was
-       synthesized and timed on the RTL of this landing before three of its
-       changes: the zeros written into the transform's delays on idle clocks,
-       the one-step start of the correlation filter, and the simulation-only
-       check of unwritten RAM words. Of these only the first two change
-       logic, and ``make synth-unit`` times those two units on this landing's
-       RTL (see Setup margin below). The netlist has 1,043,549 cells, 60,281
+       synthesized and timed on an earlier RTL, before five changes: the
+       zeros written into the transform's delays on idle clocks, the
+       one-step start of the correlation filter, the simulation-only check
+       of unwritten RAM words, the noise term and coherence test of
+       iw_chest_meas and the check rule of iw_sync_framer. All but the third
+       change logic, and ``make synth-unit`` times iw_fft, iw_sync and
+       iw_chest on the RTL of this landing (see Setup margin below). The netlist has 1,043,549 cells, 60,281
        flops and 34 macros, and is timed with an ideal clock. Setup at the
        slow corner meets at every endpoint, the worst being iw_chest's
        turn-back multiply (+0.400 ns), and no path runs from an input port
@@ -49,6 +50,14 @@ Failing tests
      - Outside CI. Each unit meets setup at the slow corner, but fails hold
        at the fast corner before placement at its SRAM inputs and at its
        output ports for the reason given under ``make synth``.
+       ``make synth-unit SYN_UNIT=sync`` also fails on 36 paths from epoch_i
+       to data_start_o, which pass through the epoch compare of iw_sync's
+       output without a flop. They meet setup within the unit's port
+       budgets. In the block epoch_i comes from flops of iw_csr and
+       data_start_o ends at iw_fft, so they are paths between units and not
+       between ports of the block, where ``make synth`` counts none. They
+       were not counted before this landing because the unit had not been
+       synthesized whole since the count was added.
    * - ``make test-top-sco-sets`` fails
      - At ±50 ppm interpolation sets 0, 2 and 3 miss the 1 dB margin over
        the receiver with exact timing (synchronization chapter, Sampling
@@ -88,8 +97,14 @@ Missed targets
        iw_sync +1.468 ns, iw_fft +0.639 ns, iw_chest +0.400 ns, iw_eq
        +4.970 ns and iw_csr +3.572 ns. On this landing's RTL
        ``make synth-unit SYN_UNIT=fft`` gives +0.606 ns (the worst path is in
-       stage 1's twiddle multiplier, not the changed butterfly), and the
-       correlator synthesized alone (``SYN_TOP=iw_sync_corr``) +0.640 ns. In iw_fe the look-ahead loops have +2.16 ns and their
+       stage 1's twiddle multiplier, not the changed butterfly),
+       ``make synth-unit SYN_UNIT=sync`` +1.411 ns (in the integer offset
+       search, the framer +4.670 ns) and ``make synth-unit SYN_UNIT=chest``
+       +0.023 ns. The worst path of iw_chest is the frequency
+       interpolator's turn (u_fir turn_re_q), whose RTL did not change since
+       the whole netlist gave it +0.400 ns, so the mapping of that multiply
+       varies by about 0.4 ns between runs and its margin is thin.
+       iw_chest_meas, which changed, has +3.961 ns. In iw_fe the look-ahead loops have +2.16 ns and their
        feed-forward sums +1.60 ns, but the bandpass loops of stage 1 have
        +0.94 ns, 0.06 ns short of the 1 ns margin that the look-ahead loops
        were redesigned for. They hold a 36-bit exact sum with up to seven
@@ -99,8 +114,10 @@ Missed targets
        iw_fe's clock, and the clock itself is met.
    * - Size
      - 1,043,549 cells, 60,281 flops and 34 SRAM macros in ``make synth``:
-       iw_chest 275,936, iw_fe 261,122 (stage 1 119,928, down from 145,071
-       before the look-ahead loops were redesigned), iw_sync 198,649, iw_fft
+       iw_chest 275,936 (278,866 on this landing's RTL in
+       ``make synth-unit``), iw_fe 261,122 (stage 1 119,928, down from 145,071
+       before the look-ahead loops were redesigned), iw_sync 198,649 (197,875
+       on this landing's RTL), iw_fft
        131,750 (133,476 on this landing's RTL in ``make synth-unit``),
        iw_ddc 119,897, iw_eq 43,533 and iw_csr 12,656. An earlier
        iw_ddc figure of 210,487 cells is not reproduced: the DDC RTL that
@@ -295,10 +312,12 @@ These were found by tests, reviews and probes. None fails a test.
        ideal function of their ratio, not strictly a function of the ratio.
    * - iw_sync timing margin
      - The worst path, the correlator's products of the newest and the
-       middle sample and their sum in one stage (s5_in_im_q), has +0.549 ns
-       in ``make synth-unit SYN_UNIT=sync``. The same RTL gave +1.327 ns with
-       the correlator synthesized alone (``SYN_TOP=iw_sync_corr``), so the
-       margin depends on how synthesis maps those products.
+       middle sample and their sum in one stage (s5_in_im_q), had +0.549 ns
+       in an earlier ``make synth-unit SYN_UNIT=sync``. The same RTL gave
+       +1.327 ns with the correlator synthesized alone
+       (``SYN_TOP=iw_sync_corr``), and the unit's worst path on this
+       landing's RTL is elsewhere at +1.411 ns, so the margin depends on how
+       synthesis maps those products.
    * - First halfband saturation
      - It cannot be reached from iw_ddc's inputs, so
        ``make test-ddc-hb1-saturation`` drives iw_ddc_hb1 alone.
