@@ -553,7 +553,7 @@ sign-extended to 32 bits.
      - 0x00034000
      - [15:0] THRESHOLD, detection threshold of the synchronizer, and [19:16]
        FAIL_LIMIT, failed checks in track since the last passed R check that
-       end tracking, shadow
+       end tracking (0 acts as 1), shadow
    * - 0x10
      - LOOP
      - RW

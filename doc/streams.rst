@@ -178,7 +178,8 @@ and interrupts.
      - an integer offset check failed
    * - lock_loss
      - iw_sync
-     - fail_limit failed checks in track since the last passed R check
+     - fail_limit (0 acts as 1) failed checks in track since the last passed
+       R check
    * - slip
      - iw_sync
      - the framer applied a sample slip

@@ -475,6 +475,8 @@ never meet in one clock, because an integer offset result waits a clock when
 it meets a sample of its carrier. A restart clears the count, and a check in
 the carrier's restart clock is not counted. The count is 0 when track is
 entered, because a detection clears it and the R that enters track passes.
+A failed S check has no event or counter of its own, so a loss of lock can
+follow fewer rsearch_fail pulses than fail_limit.
 
 .. list-table:: Outcomes of the check rule in track, from frame 1 on
    :header-rows: 1
@@ -485,10 +487,14 @@ entered, because a detection clears it and the R that enters track passes.
    * - R fails in every frame, S passes
      - one more after each R, unchanged after each S
      - at the R of frame fail_limit
-   * - one frame faded, its S and R fail
+   * - one frame faded from the start of its S, its S and R fail
      - 1 after its S, 2 after its R, 2 after the next S, 0 after the next R
      - at the faded S for fail_limit 1, at the faded R for 2, never for 3
        or more, which includes the reset value of FAIL_LIMIT
+   * - one frame faded from inside its S, that S, its R and the next S fail
+     - 1, 2 and 3, then 0 after the next R
+     - as above for fail_limit 1 and 2, at the next S for 3, never for 4 or
+       more
    * - S fails in every frame, R passes
      - 1 after each S, 0 after each R
      - at the first failed S for fail_limit 1, never for 2 or more
@@ -697,8 +703,10 @@ at every period start still adds rho to tau, so the windows follow the held
 drift and the derotator the held frequency. The S and R checks of the faded
 frames fail and count. When the signal returns before the count reaches
 fail_limit, R passes with the held frequency and clears the count, and the
-loops go on from their held values. A one-frame fade fails two checks, so a
-carrier keeps its lock through it at fail_limit 3 or more. A fade that fails
+loops go on from their held values. A fade of one frame fails two checks when
+it starts with an S and three when it starts inside one, so a carrier keeps
+its lock through every fade of up to one frame at fail_limit 4 or more, and
+through one that starts with an S at fail_limit 3. A fade that fails
 fail_limit checks before an R passes loses lock, and the carrier acquires
 again after the restart that restart_req asks for.
 
