@@ -137,15 +137,22 @@ Features and tests
    * - Fades and loss of lock
      - ``make test-top-fade-a``, ``make test-top-fade-b``,
        ``make test-top-fade-c``, ``make test-top-fade-c-offsets``,
-       ``make test-top-fade-long``
+       ``make test-top-fade-long``, ``make test-top-fade-mid-s``,
+       ``make test-top-fade-short``
      - one carrier silent for one frame (N_D of 20 and 4, noiseless and with
        2 LSB RMS of converter noise, five carrier offsets from -4 to +4
-       spacings) and for three frames with FAIL_LIMIT 3. From the second
-       frame after the return on every data symbol meets -38 dB, or the
-       carrier loses lock, raises LOCK_LOSS and acquires again with every
-       symbol at -38 dB. A fade of FAIL_LIMIT frames must lose lock. Tags,
-       order and gap flags hold throughout, and FREQ_LOOP, TIME_LOOP, STATE
-       and the counters are printed per frame
+       spacings), for three frames with FAIL_LIMIT 3, for one frame length
+       from the middle of an S with FAIL_LIMIT 3 and 4, and for one and three
+       data symbols inside a frame. The checks that the fade fails, counted
+       by the rule of the synchronization chapter (Checks in track), decide
+       the outcome. Either the carrier stays in track and every data symbol
+       meets -38 dB from the second frame after the return on, or from the
+       next frame on when no check fails, or it loses lock, raises LOCK_LOSS
+       and acquires again with every symbol at -38 dB. After the short fades
+       NOISE_VAR stays within 3 dB of its value before the fade with
+       converter noise, and within 7.96 LSB^2 of it without. Tags, order and
+       gap flags hold throughout, and FREQ_LOOP, TIME_LOOP, STATE and the
+       counters are printed per frame
    * - Delay range of the interpolation sets
      - ``make test-top-echo-ends``
      - one noiseless carrier per set with a -6 dB echo at the end of the

@@ -244,7 +244,7 @@ test-top-phase: $(PHASE_SIM) pyenv
 	$(PY) $(IW_ROOT)/dv/top/phase_check.py --sim $(PHASE_SIM) --work $(TOP_BUILD)/phase/run
 
 # one carrier silent for whole frames; from the second frame after the return on its symbols must
-# be right again, or the carrier must lose lock and acquire again
+# be right again, or the carrier must lose lock and acquire again, as the check rule decides
 FADE_OFFSET_SEED ?= 3
 
 test-top-fade-a: $(TOP_SIM) pyenv
@@ -264,5 +264,21 @@ test-top-fade-c-offsets: $(TOP_SIM) pyenv
 test-top-fade-long: $(TOP_SIM) pyenv
 	$(TOP_RUN) fade-long top_fade_long stream yes
 
-.PHONY: test-top-fade-a test-top-fade-b test-top-fade-c test-top-fade-c-offsets test-top-fade-long
-TOP_TESTS += test-top-fade-a test-top-fade-b test-top-fade-c test-top-fade-c-offsets test-top-fade-long
+# test-top-fade-a silent for one frame length from sample 576 of the S of frame 1, so that S and R
+# of frame 1 and S of frame 2 fail, at FAIL_LIMIT 3 and 4
+test-top-fade-mid-s: $(TOP_SIM) pyenv
+	rc=0; for limit in 3 4; do \
+	  $(TOP_RUN) fade-mid-s-limit$$limit top_fade_mid_s_limit$$limit stream yes || rc=1; done; exit $$rc
+
+# D8, and D8 to D10, of frame 2 silent, noiseless and with 2 LSB RMS of converter noise; every data
+# symbol from frame 3 on and NOISE_VAR after the fade against its value before it
+FADE_SHORT := d8 d8_d10 d8_noise d8_d10_noise
+
+test-top-fade-short: $(TOP_SIM) pyenv
+	rc=0; for name in $(FADE_SHORT); do \
+	  $(TOP_RUN) fade-short-$$name top_fade_short_$$name stream yes || rc=1; done; exit $$rc
+
+.PHONY: test-top-fade-a test-top-fade-b test-top-fade-c test-top-fade-c-offsets test-top-fade-long \
+  test-top-fade-mid-s test-top-fade-short
+TOP_TESTS += test-top-fade-a test-top-fade-b test-top-fade-c test-top-fade-c-offsets test-top-fade-long \
+  test-top-fade-mid-s test-top-fade-short

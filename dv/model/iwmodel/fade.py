@@ -1,4 +1,8 @@
-"""Carriers silent for whole frames ("fade": {"frame": k, "frames": n}) and their check.
+"""Carriers silent for part of the transmission and their check.
+
+A carrier's fade is either whole frames, {"frame": k, "frames": n}, or a span of carrier samples
+at 19.2 Msps, {"frame": k, "offset_samples": s, "samples": n}, which starts s samples after the
+first sample of the S of frame k.
 
 python -m iwmodel.fade --out DIR --case CASE --seed SEED --count N writes N copies of CASE with
 carrier offsets drawn from -4 to +4 spacings and prints their paths, for run_group.sh.
@@ -12,6 +16,7 @@ import numpy as np
 
 from . import case as cases
 from . import check
+from . import noise
 from . import waveform as wf
 
 WATCH_FIELDS = check.SNAPSHOT_FIELDS + ("freq_loop", "time_loop", "status", "irq_status")
@@ -35,28 +40,117 @@ OFFSET_RANGE = 4.0
 # data jobs are triggered by the symbol three positions on
 TRIGGER_LAG = 3
 
+# S of two equal halves: with half of its period silent at most 64 of the 512 products of the
+# halves keep signal, an eighth of the plateau against the recommended threshold of 0.375. A
+# smaller silent part of an S, or any part of an R short of the whole, is not decided here
+S_SILENT_MIN = wf.SYM_LEN // 2
+
+# NOISE_VAR reads of a case with the noise_var_hold target, one per symbol period, placed a
+# quarter period after the watch readings so that the two seldom meet
+NOISE_READ_SPACING = cases.CLOCKS_PER_SYMBOL
+NOISE_READ_PHASE = cases.CLOCKS_PER_SYMBOL // 4
+NOISE_HOLD_DB = 3.0
+
 
 def fade_of(carrier):
+    """(first frame, offset, length) of the fade in carrier samples, or None."""
     fade = carrier.get("fade")
     if not fade:
         return None
-    return int(fade["frame"]), int(fade["frames"])
+    first = int(fade["frame"])
+    if "frames" in fade:
+        if "offset_samples" in fade or "samples" in fade:
+            raise ValueError(f"carrier {carrier['id']}: fade gives frames and samples")
+        return first, 0, int(fade["frames"]) * wf.frame_len(carrier["n_data"])
+    return first, int(fade["offset_samples"]), int(fade["samples"])
 
 
 def has_fade(case):
     return any(fade_of(carrier) for carrier in case["carriers"])
 
 
+class Span:
+    """Silent samples of a carrier, counted from the first sample of frame 0, and what the check
+    rule of the synchronization chapter makes of them."""
+
+    def __init__(self, carrier, n_frames):
+        first, offset, length = fade_of(carrier)
+        self.n_data = carrier["n_data"]
+        self.n_frames = n_frames
+        self.frame_len = wf.frame_len(self.n_data)
+        self.begin = first * self.frame_len + offset
+        self.end = self.begin + length
+        if first < 1 or offset < 0 or length <= 0:
+            raise ValueError(f"carrier {carrier['id']}: a fade starts in frame 1 or later and is "
+                             "not empty")
+        if self.end > n_frames * self.frame_len:
+            raise ValueError(f"carrier {carrier['id']}: fade past the last of {n_frames} frames")
+        self.first = self.begin // self.frame_len
+        self.last = (self.end - 1) // self.frame_len
+        self.checks = self.failed_checks(carrier["id"])
+        fail_limit = max(1, int(carrier["fail_limit"]))
+        self.loss = None
+        count = 0
+        for frame, kind, failed in self.checks:
+            count = count + 1 if failed else (count if kind == "S" else 0)
+            if count >= fail_limit:
+                self.loss = (kind, frame)
+                break
+        if any(failed for _, _, failed in self.checks):
+            self.first_judged = self.end // self.frame_len + 1
+        else:
+            self.first_judged = self.last + 1
+
+    def covered(self, frame, position):
+        start = frame * self.frame_len + position * wf.SYM_LEN
+        return max(0, min(self.end, start + wf.SYM_LEN) - max(self.begin, start))
+
+    def failed_checks(self, cid):
+        """(frame, S or R, failed) of every check in track from frame 1 on."""
+        checks = []
+        for frame in range(1, self.n_frames):
+            s_cover = self.covered(frame, 0)
+            r_cover = self.covered(frame, 1)
+            if 0 < s_cover < S_SILENT_MIN or 0 < r_cover < wf.SYM_LEN:
+                raise ValueError(f"carrier {cid}: the fade silences {s_cover} samples of S and "
+                                 f"{r_cover} of R in frame {frame}, of which the outcome of the "
+                                 "check is not decided")
+            checks.append((frame, "S", s_cover > 0))
+            checks.append((frame, "R", r_cover > 0))
+        return checks
+
+    def role(self, frame):
+        if frame >= self.n_frames:
+            return "after_transmission"
+        if frame < self.first:
+            return "before"
+        if frame <= self.last:
+            whole = self.begin <= frame * self.frame_len and (frame + 1) * self.frame_len <= self.end
+            return "silent" if whole else "faded"
+        if frame < self.first_judged:
+            return "return"
+        return "judged"
+
+    def describe(self):
+        failed = [f"{kind}_{frame}" for frame, kind, bad in self.checks if bad]
+        first_frame, first_pos = divmod(self.begin, self.frame_len)
+        last_frame, last_pos = divmod(self.end - 1, self.frame_len)
+        text = (f"samples {first_pos} of frame {first_frame} to {last_pos} of frame {last_frame} "
+                f"silent ({self.end - self.begin} samples), failed checks "
+                f"{' '.join(failed) if failed else 'none'}")
+        if self.loss is None:
+            return text + ", the count never reaches FAIL_LIMIT"
+        return text + f", the count reaches FAIL_LIMIT at the {self.loss[0]} check of frame {self.loss[1]}"
+
+
 def silence(x, seg, starts):
-    """Zeroes the carrier's own contribution over its faded frames, in place."""
-    fade = fade_of(seg)
-    if fade is None:
+    """Zeroes the carrier's own contribution over its fade, in place."""
+    if fade_of(seg) is None:
         return
-    first, count = fade
-    if first + count > len(starts):
-        raise ValueError(f"carrier {seg['id']}: fade past the last of {len(starts)} frames")
-    begin = int(np.ceil(starts[first]))
-    end = int(np.ceil(starts[first] + count * cases.frame_samples(seg)))
+    span = Span(seg, len(starts))
+    scale = wf.OVERSAMPLE * (1 + seg["sco_ppm"] * 1e-6)
+    begin = int(np.ceil(starts[0] + span.begin * scale))
+    end = int(np.ceil(starts[0] + span.end * scale))
     x[begin:end] = 0.0
 
 
@@ -66,6 +160,16 @@ def frame_start(seg, frame):
 
 def frame_end_clock(seg, frame):
     return frame_start(seg, frame + 1) / 4
+
+
+def sample_clock(seg, position):
+    """adc.hex line of a carrier sample counted from the first sample of frame 0."""
+    return (seg["frame_start"][0] + position * wf.OVERSAMPLE * (1 + seg["sco_ppm"] * 1e-6)) / 4
+
+
+def faded_carrier(case):
+    faded = [carrier for carrier in case["carriers"] if fade_of(carrier)]
+    return faded[0] if len(faded) == 1 else None
 
 
 def write_watch(out, case, expected):
@@ -83,6 +187,31 @@ def write_watch(out, case, expected):
         lines.append((int(expected[f"c{cid}_snapshot_clock"]) + 1, cid))
     with open(os.path.join(out, "watch.txt"), "w", encoding="ascii") as handle:
         handle.write("".join(f"{clock} {cid}\n" for clock, cid in sorted(lines)))
+
+
+def noise_read_clocks(case, expected):
+    """NOISE_VAR reads from the frame before the fade to the end of the transmission."""
+    carrier = faded_carrier(case)
+    if carrier is None:
+        raise ValueError("noise_var_hold needs exactly one faded carrier")
+    cid = carrier["id"]
+    seg = {"frame_start": expected[f"c{cid}s0_frame_start"], **carrier}
+    span = Span(carrier, len(seg["frame_start"]))
+    first = frame_start(seg, span.first - 1) / 4 + NOISE_READ_PHASE
+    last = min(int(expected[f"c{cid}_snapshot_clock"]), int(expected["clocks"]) - 1)
+    return carrier, [int(clock) for clock in np.arange(first, last, NOISE_READ_SPACING)]
+
+
+def write_reads(out, case, expected):
+    """reads.txt with the NOISE_VAR reads of a case that holds NOISE_VAR across the fade."""
+    if not case["targets"].get("noise_var_hold"):
+        return
+    if "noise_check" in case:
+        raise ValueError("a fade case with noise_var_hold has no noise_check")
+    carrier, clocks = noise_read_clocks(case, expected)
+    address = noise.CARRIER_BASE + noise.CARRIER_STRIDE * carrier["id"] + noise.NOISE_VAR_OFFSET
+    with open(os.path.join(out, "reads.txt"), "w", encoding="ascii") as handle:
+        handle.write("".join(f"{clock} {address:03x}\n" for clock in clocks))
 
 
 def read_watch(path):
@@ -123,19 +252,6 @@ def symbol_end_clock(seg, frame, index):
     return (frame_start(seg, frame) + (index + 3) * cases.symbol_samples(seg)) / 4
 
 
-def role(frame, fade, n_frames):
-    first, count = fade
-    if frame >= n_frames:
-        return "after_transmission"
-    if frame < first:
-        return "before"
-    if frame < first + count:
-        return "silent"
-    if frame == first + count:
-        return "return"
-    return "judged"
-
-
 def snr_db(carrier, noise_lsb):
     """In-band SNR of a carrier against white converter noise over the whole Nyquist band."""
     if noise_lsb <= 0:
@@ -155,10 +271,10 @@ class FadeCheck:
         self.cid = carrier["id"]
         self.case = case
         self.targets = {**case["targets"], **carrier.get("targets", {})}
-        self.fade = fade_of(carrier)
         segs = check.load_segments(expected, self.cid)
         self.seg = {**segs[0], "sco_ppm": carrier["sco_ppm"]}
         self.n_frames = len(self.seg["values"])
+        self.span = Span(carrier, self.n_frames)
         self.n_data = self.seg["n_data"]
         self.symbols = symbols
         self.snapshot = snapshot
@@ -262,7 +378,7 @@ class FadeCheck:
                                np.sum(np.abs(ref[data]) ** 2))
             self.records.append({"seq": number, "frame": frame, "index": sym.index, "evm": evm,
                                  "cycle": sym.cycle, "gap": sym.gap, "float": floated,
-                                 "role": role(frame, self.fade, self.n_frames)})
+                                 "role": self.span.role(frame)})
 
     def reading_after(self, frame):
         clock = frame_end_clock(self.seg, frame) + WATCH_DELAY_SYMBOLS * cases.CLOCKS_PER_SYMBOL
@@ -273,7 +389,7 @@ class FadeCheck:
         limit = self.targets.get("evm_db_max")
         for frame in range(self.n_frames):
             rows = [r for r in self.records if r["frame"] == frame]
-            text = f"MEASURED fade_frame carrier {self.cid} frame {frame} {role(frame, self.fade, self.n_frames)}"
+            text = f"MEASURED fade_frame carrier {self.cid} frame {frame} {self.span.role(frame)}"
             if rows:
                 worst = max(rows, key=lambda r: r["evm"])
                 above = sum(r["evm"] > limit for r in rows) if limit is not None else 0
@@ -295,12 +411,11 @@ class FadeCheck:
             print(text)
 
     def loop_lines(self):
-        first, count = self.fade
-        before = self.reading_after(first - 1) if first > 0 else None
-        after = self.reading_after(first + count - 1)
+        before = self.reading_after(self.span.first - 1)
+        after = self.reading_after(self.span.last)
         if before is not None and after is not None:
             move = (after["freq_loop"] - before["freq_loop"]) / LOOP_WORD_PER_SPACING
-            print(f"MEASURED fade_freq_loop_move carrier {self.cid} {move:+.4f} spacings over the silent "
+            print(f"MEASURED fade_freq_loop_move carrier {self.cid} {move:+.4f} spacings over the faded "
                   f"frames ({before['freq_loop']} to {after['freq_loop']}), TIME_LOOP {before['time_loop']} "
                   f"to {after['time_loop']} ({after['time_loop'] / TIME_LOOP_ONE:+.4f} samples per symbol)")
         if self.snapshot is not None:
@@ -339,8 +454,10 @@ class FadeCheck:
             self.fail(f"no gap flag on the first symbol of the new acquisition with CNT_DISCARD "
                       f"{snap['discard']}")
 
-        # frames of the faded carrier: every S that arrives in track passes, none in silence
-        low = int(self.expected_frames[0]) - self.fade[1]
+        # frames of the faded carrier: every S that arrives in track passes, none that the fade
+        # fails
+        low = int(self.expected_frames[0]) - sum(kind == "S" and failed
+                                                  for _, kind, failed in self.span.checks)
         high = int(self.expected_frames[1])
         if acquisitions > 1:
             low = 1
@@ -402,11 +519,10 @@ class FadeCheck:
                       f"above the double-precision {reference:.2f} dB")
 
     def rule(self, lock_loss, acquisitions):
-        """Right symbols from the second frame after the return on, or a loss of lock and a new
-        acquisition whose symbols are right."""
+        """Right symbols from the first judged frame on, or a loss of lock and a new acquisition
+        whose symbols are right, whichever the check rule gives."""
         limit = self.targets["evm_db_max"]
-        first, count = self.fade
-        fail_limit = max(1, int(self.carrier["fail_limit"]))
+        span = self.span
         old = [r for r in self.records if r["seq"] == 0 and r["role"] == "judged"]
         new = [r for r in self.records if r["seq"] > 0]
         wrong_old = [r for r in old if r["evm"] > limit]
@@ -415,35 +531,42 @@ class FadeCheck:
         # the last three data symbols of the last frame wait for the triggers of a frame that is
         # never sent
         tail = min(TRIGGER_LAG, self.n_data)
-        expected_judged = (self.n_frames - first - count - 1) * self.n_data - tail
+        expected_judged = (self.n_frames - span.first_judged) * self.n_data - tail
         outcome = "stayed_in_track" if acquisitions == 1 and not lock_loss else (
             "lost_lock_and_acquired" if acquisitions > 1 and lock_loss else "inconsistent")
+        expected = "stayed_in_track" if span.loss is None else "lost_lock_and_acquired"
         worst = max(old + new, key=lambda r: r["evm"], default=None)
         where = "" if worst is None else (f", worst {worst['evm']:+.2f} dB at frame {worst['frame']} "
                                           f"D{worst['index']} of acquisition {worst['seq']}")
-        print(f"MEASURED fade_rule carrier {self.cid} outcome {outcome} lock_loss {lock_loss} "
+        print(f"MEASURED fade_rule carrier {self.cid} outcome {outcome} expected {expected} "
+              f"fail_limit {self.carrier['fail_limit']} lock_loss {lock_loss} "
               f"irq_lock_loss {'none' if irq is None else int(irq)} acquisitions {acquisitions} "
               f"judged_old {len(old)} wrong_old {len(wrong_old)} new {len(new)} wrong_new "
               f"{len(wrong_new)} (limit {limit} dB){where}")
-        if outcome == "stayed_in_track":
-            if count >= fail_limit:
-                self.fail(f"a fade of {count} frames with FAIL_LIMIT {fail_limit} left the carrier in "
-                          "track without a loss of lock")
-            if wrong_old:
-                self.fail(f"{len(wrong_old)} of {len(old)} data symbols from the second frame after "
-                          f"the return on above {limit} dB without a loss of lock, worst "
-                          f"{max(r['evm'] for r in wrong_old):+.2f} dB at frame "
-                          f"{max(wrong_old, key=lambda r: r['evm'])['frame']}")
-            if len(old) < expected_judged:
-                self.fail(f"{len(old)} of the {expected_judged} data symbols from the second frame after "
-                          "the return on delivered")
-            return
         if outcome == "inconsistent":
             if lock_loss:
                 self.fail(f"CNT_LOCK_LOSS {lock_loss} without a new acquisition before the "
                           "transmission ended")
             else:
                 self.fail(f"{acquisitions} acquisitions in the stream without a loss of lock")
+            return
+        if outcome != expected:
+            if span.loss is None:
+                self.fail(f"lost lock, but the fade never brings the failure count to FAIL_LIMIT "
+                          f"{self.carrier['fail_limit']}")
+            else:
+                self.fail(f"stayed in track, but the failure count reaches FAIL_LIMIT "
+                          f"{self.carrier['fail_limit']} at the {span.loss[0]} check of frame "
+                          f"{span.loss[1]}")
+        if outcome == "stayed_in_track":
+            if wrong_old:
+                self.fail(f"{len(wrong_old)} of {len(old)} data symbols from frame {span.first_judged} "
+                          f"on above {limit} dB without a loss of lock, worst "
+                          f"{max(r['evm'] for r in wrong_old):+.2f} dB at frame "
+                          f"{max(wrong_old, key=lambda r: r['evm'])['frame']}")
+            if len(old) < expected_judged:
+                self.fail(f"{len(old)} of the {expected_judged} data symbols from frame "
+                          f"{span.first_judged} on delivered")
             return
         if not irq:
             self.fail("CNT_LOCK_LOSS rose without the LOCK_LOSS interrupt cause")
@@ -456,14 +579,52 @@ class FadeCheck:
             self.fail(f"the new acquisition delivered {delivered} of the {self.n_data} data symbols of "
                       "the last frame")
 
-    def run(self, expected_frames):
+    def noise_hold(self, reads, noise_lsb):
+        """NOISE_VAR after the fade against the last read before it: within 3 dB with converter
+        noise, and without it within the noise budget's allowance for the design's own noise."""
+        begin = sample_clock(self.seg, self.span.begin)
+        after_from = frame_start(self.seg, self.span.last + 1) / 4
+        before = [(clock, value) for clock, value in sorted(reads.items()) if clock <= begin]
+        after = [(clock, value) for clock, value in sorted(reads.items()) if clock >= after_from]
+        for frame in range(self.span.first - 1, self.n_frames):
+            low, high = frame_start(self.seg, frame) / 4, frame_end_clock(self.seg, frame)
+            values = [value for clock, value in reads.items() if low <= clock < high]
+            if values:
+                print(f"MEASURED fade_noise_var carrier {self.cid} frame {frame} {self.span.role(frame)} "
+                      f"reads {len(values)} min {min(values)} max {max(values)} last {values[-1]}")
+        if not before or not after:
+            self.fail(f"NOISE_VAR reads: {len(before)} before the fade and {len(after)} after it")
+            return
+        clock, reference = before[-1]
+        worst_clock, worst = max(after, key=lambda item: abs(item[1] - reference))
+        if noise_lsb > 0:
+            change = 10 * np.log10(max(worst, 1e-9) / max(reference, 1e-9))
+            allowed = f"{NOISE_HOLD_DB} dB"
+            held = reference > 0 and abs(change) <= NOISE_HOLD_DB
+            shown = f"{change:+.2f} dB"
+        else:
+            allowance = noise.PAIR_SHARE * noise.own_noise_bound()
+            allowed = f"{allowance:.2f} LSB^2, the design's own noise"
+            held = abs(worst - reference) <= allowance
+            shown = f"{worst - reference:+d} LSB^2"
+        print(f"MEASURED fade_noise_var_hold carrier {self.cid} before {reference} (clock {clock}) "
+              f"after: {len(after)} reads from clock {after[0][0]}, first {after[0][1]}, farthest "
+              f"{worst} at clock {worst_clock} ({shown}, allowed {allowed})")
+        if not held:
+            self.fail(f"NOISE_VAR {worst} at clock {worst_clock} after the fade against {reference} "
+                      f"before it ({shown}, allowed {allowed})")
+
+    def run(self, expected_frames, reads=None, noise_lsb=0.0):
         self.expected_frames = expected_frames
-        first, count = self.fade
-        print(f"fade carrier {self.cid}: frames {first} to {first + count - 1} silent, frame "
-              f"{first + count} is the first after the return, frames {first + count + 1} to "
-              f"{self.n_frames - 1} are judged against {self.targets['evm_db_max']} dB per data "
-              "symbol unless the carrier loses lock and acquires again, and then every symbol of "
-              "the new acquisition is")
+        span = self.span
+        print(f"fade carrier {self.cid}: {span.describe()} with FAIL_LIMIT "
+              f"{self.carrier['fail_limit']}")
+        print(f"fade carrier {self.cid}: frames {span.first} to {span.last} are faded and frame "
+              f"{span.first_judged} is the first judged; from it to frame {self.n_frames - 1} every "
+              f"data symbol is judged against {self.targets['evm_db_max']} dB unless the carrier "
+              "loses lock and acquires again, and then every symbol of the new acquisition is. "
+              "A fade that fails an S or R check also exempts the frame in which the signal "
+              "returns; one that fails none exempts its own frames only")
         print(f"fade carrier {self.cid}: the counters and loops of a frame are read "
               f"{WATCH_DELAY_SYMBOLS} symbol periods after it ends, so the reading includes the next "
               "frame's S and R checks; float_worst_db is the double-precision receiver, which has no "
@@ -481,6 +642,8 @@ class FadeCheck:
         print(f"MEASURED lost_symbols carrier {self.cid} {lost}")
         self.pre_fade()
         self.rule(lock_loss, acquisitions)
+        if reads is not None:
+            self.noise_hold(reads, noise_lsb)
         return self.failures
 
 
@@ -492,10 +655,13 @@ def check_case(case_path, folder):
         rows = check.read_axis(os.path.join(folder, "axis.txt"))
         snapshots = check.read_snapshots(os.path.join(folder, "snapshot_counters.txt"))
         watch = read_watch(os.path.join(folder, "watch_counters.txt"))
+        reads = None
+        if case["targets"].get("noise_var_hold"):
+            reads = noise.read_values(os.path.join(folder, "reads_out.txt"))
     except (OSError, ValueError, KeyError) as exc:
         print(f"RESULT check FAIL cannot read inputs: {exc}")
         return 1
-    noise = case["adc_noise_lsb"]
+    noise_lsb = case["adc_noise_lsb"]
     by_carrier = {}
     for sym in check.split_symbols(rows):
         by_carrier.setdefault(sym.carrier, []).append(sym)
@@ -510,14 +676,14 @@ def check_case(case_path, folder):
                   "or restart")
             ok = False
             continue
-        if noise > 0:
-            print(f"MEASURED fade_snr_db carrier {cid} {snr_db(carrier, noise):.1f} (level "
-                  f"{carrier['level_dbfs']} dBFS, {noise} LSB RMS of converter noise over the "
+        if noise_lsb > 0:
+            print(f"MEASURED fade_snr_db carrier {cid} {snr_db(carrier, noise_lsb):.1f} (level "
+                  f"{carrier['level_dbfs']} dBFS, {noise_lsb} LSB RMS of converter noise over the "
                   f"{wf.FS_ADC / 2e6:.1f} MHz band, {wf.NUM_ACTIVE * wf.SPACING / 1e6:.1f} MHz occupied)")
         frames = (expected[f"c{cid}_frames_low"], expected[f"c{cid}_frames_high"])
         checker = FadeCheck(carrier, case, expected, by_carrier.get(cid, []), snapshots.get(cid),
                             watch.get(cid, []))
-        failures = checker.run(frames)
+        failures = checker.run(frames, reads, noise_lsb)
         print(f"RESULT carrier {cid} {'PASS' if not failures else 'FAIL'}"
               + ("" if not failures else ": " + "; ".join(failures[:5])))
         ok &= not failures

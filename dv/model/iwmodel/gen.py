@@ -9,7 +9,8 @@ Files in the output folder:
   stall.txt     mode period stalled seed
   snapshot.txt  clock carrier, one line per carrier: counters read once its transmission ended
   watch.txt     clock carrier, one line per frame of a faded carrier: counters and loops
-  reads.txt     clock address, registers read at the given adc.hex line (iwmodel.noise)
+  reads.txt     clock address, registers read at the given adc.hex line (iwmodel.noise, and
+                iwmodel.fade for a case with the noise_var_hold target)
   expected.npz  transmitted values for the checker, and the reference receivers' EVM and the
                 double-precision receiver's equalized symbols
 """
@@ -213,6 +214,7 @@ def main(argv=None):
     write_snapshots(os.path.join(args.out, "snapshot.txt"), expected)
     if fade.has_fade(case):
         fade.write_watch(args.out, case, expected)
+        fade.write_reads(args.out, case, expected)
     np.savez_compressed(os.path.join(args.out, "expected.npz"), **expected)
     rms = np.sqrt(np.mean(samples.astype(float) ** 2))
     print(f"MEASURED adc_rms_dbfs {20 * np.log10(rms * np.sqrt(2) / wf.ADC_FULL):.2f}")
