@@ -46,7 +46,7 @@ TRIGGER_LAG = 3
 S_SILENT_MIN = wf.SYM_LEN // 2
 
 # NOISE_VAR reads of a case with the noise_var_hold target, one per symbol period, placed a
-# quarter period after the watch readings so that the two seldom meet
+# quarter period away from the watch readings so that the two do not meet
 NOISE_READ_SPACING = cases.CLOCKS_PER_SYMBOL
 NOISE_READ_PHASE = cases.CLOCKS_PER_SYMBOL // 4
 NOISE_HOLD_DB = 3.0
