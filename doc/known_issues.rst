@@ -306,6 +306,22 @@ These were found by tests, reviews and probes. None fails a test.
    * - Slip count check
      - The checker allows up to 11 slips per acquisition. On the two-ray
        channel R measures the channel's delay and 5 to 14 slips follow.
+   * - Cumulative phase over a missing symbol
+     - A data symbol whose previous data symbol is missing takes the
+       cumulative phase of its previous stored symbol without the bin-shift
+       turn 64 q D over the distance between them (design review N5). After
+       a transform drop with a bin shift of 2 the symbols on both sides of
+       the gap interpolate pilots of opposite sign. A transform drop is
+       unreachable at the specified load, and these symbols are flagged
+       stale.
+   * - Drift during dropped measurements
+     - A pair that sends no loop measurement adds neither the drift nor the
+       frequency that the loops have not yet removed (design review N6). At
+       50 ppm, within about 100 symbols of an acquisition, one faded symbol
+       leaves the tracked offset about 0.1 sample short for the next three
+       symbols, and a fade of many frames before rho has converged can drift
+       the window beyond the range of the R search margin. No test covers
+       it.
    * - Reliability
      - It is built from the logarithms of the squared channel magnitude and the noise variance
        separately, so it is monotonic in each and within 1.67 steps of the
