@@ -45,7 +45,7 @@ module iw_chest_meas
   localparam int unsigned EnergySumW = EnergyW + 1;
   localparam int unsigned ScaleW = EnergySumW + GuardW + 2;
 
-  // coherence test for meas_o, 2 |S| > 9 / 16 (E_n + E_(n-1))
+  // coherence tests, 2 |S| > 9 / 16 (E_n + E_(n-1)) and the same per band
   localparam logic [3:0] CoherentNum = 4'd9;
 
   // 2 / K^2 at 16 fraction bits, for the noise term only, split in two bytes
@@ -65,7 +65,8 @@ module iw_chest_meas
     logic signed [WinOffW-1:0] win_offset;
     logic signed [WinOffW-1:0] track;
     phase_t phase;
-    logic [EnergyW-1:0] energy;
+    logic [EnergyW-1:0] energy_upper;
+    logic [EnergyW-1:0] energy_lower;
     logic [SegW-1:0] seg;
   } prev_t;
 
@@ -74,6 +75,8 @@ module iw_chest_meas
   logic [NumCarriers-1:0] ref_ok_q;
   logic [NoiseW+1:0] noise_q[NumCarriers];
   logic [NumCarriers-1:0] noise_fresh_q;
+  logic [NumCarriers-1:0] coherent_last_q;
+  logic [NumCarriers-1:0] bands_last_q;
 
   logic done_pending_q;
 
@@ -82,7 +85,7 @@ module iw_chest_meas
   logic cur_live_q;
   logic pair_q, pair_ref_q;
   logic signed [WinOffW-1:0] dwin_q;
-  logic [EnergyW-1:0] energy_q;
+  logic [EnergyW-1:0] energy_upper_q, energy_lower_q;
   logic signed [AccW-1:0] upper_re_q, upper_im_q, lower_re_q, lower_im_q;
 
   prev_t start_prev;
@@ -392,14 +395,18 @@ module iw_chest_meas
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fifo_count_q <= '0;
-      energy_q <= '0;
+      fifo_count_q   <= '0;
+      energy_upper_q <= '0;
+      energy_lower_q <= '0;
     end else begin
       fifo_count_q <= fifo_count_q + 3'(fifo_push) - 3'(fifo_pop);
       if (start_live) begin
-        energy_q <= '0;
+        energy_upper_q <= '0;
+        energy_lower_q <= '0;
+      end else if (cp2_valid_q && cp2_index_q[3]) begin
+        energy_upper_q <= energy_upper_q + EnergyW'(cp2_energy_q);
       end else if (cp2_valid_q) begin
-        energy_q <= energy_q + EnergyW'(cp2_energy_q);
+        energy_lower_q <= energy_lower_q + EnergyW'(cp2_energy_q);
       end
     end
   end
@@ -457,9 +464,15 @@ module iw_chest_meas
   phase_t angle_upper_q, angle_lower_q, angle_sum_q;
   logic signed [AccW-1:0] sum_total_re, sum_total_im;
   logic [ScaleW-1:0] scale_q;
+  logic [ScaleW-1:0] scale_upper_q;
+  logic [ScaleW-1:0] scale_total_q;
   logic [ScaleW-1:0] coherent_floor;
+  logic [ScaleW-1:0] upper_floor;
+  logic [ScaleW-1:0] lower_floor;
+  logic signed [MeasW-1:0] magnitude_upper_q, magnitude_lower_q;
   logic signed [ScaleW:0] noise_term_q;
   logic coherent_q;
+  logic upper_coherent_q, lower_coherent_q;
 
   assign sum_total_re = upper_re_q + lower_re_q;
   assign sum_total_im = upper_im_q + lower_im_q;
@@ -579,12 +592,20 @@ module iw_chest_meas
   always_ff @(posedge clk_i) begin
     if (cordic_done) begin
       case (state_q)
-        StVectorUpper: angle_upper_q <= cordic_angle_out;
-        StVectorLower: angle_lower_q <= cordic_angle_out;
+        StVectorUpper: begin
+          angle_upper_q <= cordic_angle_out;
+          magnitude_upper_q <= cordic_x_out;
+        end
+        StVectorLower: begin
+          angle_lower_q <= cordic_angle_out;
+          magnitude_lower_q <= cordic_x_out;
+        end
         StVectorSum: begin
-          angle_sum_q  <= cordic_angle_out;
-          noise_term_q <= signed'({1'b0, scale_q}) - (ScaleW + 1)'(cordic_x_out);
-          coherent_q   <= (ScaleW + 1)'(cordic_x_out) > signed'({1'b0, coherent_floor});
+          angle_sum_q <= cordic_angle_out;
+          noise_term_q <= signed'({1'b0, scale_total_q}) - (ScaleW + 1)'(cordic_x_out);
+          coherent_q <= (ScaleW + 1)'(cordic_x_out) > signed'({1'b0, coherent_floor});
+          upper_coherent_q <= (ScaleW + 1)'(magnitude_upper_q) > signed'({1'b0, upper_floor});
+          lower_coherent_q <= (ScaleW + 1)'(magnitude_lower_q) > signed'({1'b0, lower_floor});
         end
         StVectorRef: angle_sum_q <= cordic_angle_out;
         default: ;
@@ -622,7 +643,10 @@ module iw_chest_meas
   // finish: loop increment, delay, cumulative phase, noise
   prev_t done_prev;
   logic measured;
+  logic coherent_pair;
+  logic bands_pair;
   logic sent;
+  logic delay_sent;
   logic signed [WinOffW-1:0] offset_step;
   logic signed [WinOffW-WinOffFracW-1:0] whole_step;
   logic signed [11:0] distance;
@@ -640,44 +664,88 @@ module iw_chest_meas
 
   assign done_prev = prev_q[done_info_q.carrier];
 
-  // energy sum times K^2 / 2, lsb first, while the band sums are vectored
+  // Band energy sums times K^2 / 2, lsb first, the upper band from the start of the upper pass
+  // and the lower band right after it, so both are scaled while the band sums are vectored.
+  // The total is the sum of the two scaled band energies.
   logic [EnergySumW-1:0] scale_energy_q;
+  logic [EnergySumW-1:0] energy_now_q, energy_before_q;
   logic [ScaleStepW-1:0] scale_step_q;
+  logic scale_lower_next_q;
+  logic scale_total_next_q;
   logic scale_busy;
   logic scale_start;
+  logic scale_end;
   logic scale_bit;
   logic [ScaleW-1:0] scale_addend;
+  logic unbalanced;
+  logic unbalanced_q;
 
   assign scale_busy = scale_step_q != '0;
   assign scale_start = (state_q == StIdle) && (state_d == StVectorUpper);
+  assign scale_end = scale_step_q == ScaleStepW'(ScaleFrac + 1);
   assign scale_bit = ScaleGain[scale_step_q-1'b1];
   assign scale_addend = scale_bit ? (ScaleW'(scale_energy_q) << (GuardW + 1)) : '0;
 
-  assign coherent_floor = ScaleW'(((ScaleW + 4)'(scale_q) * (ScaleW + 4)'(CoherentNum)) >> 4);
+  // coherence floors, 9 / 16 of the scaled energy sums
+  assign coherent_floor = ScaleW'(((ScaleW + 4)'(scale_total_q) * (ScaleW + 4)'(CoherentNum)) >> 4);
+  assign upper_floor = ScaleW'(((ScaleW + 4)'(scale_upper_q) * (ScaleW + 4)'(CoherentNum)) >> 4);
+  assign lower_floor = ScaleW'(((ScaleW + 4)'(scale_q) * (ScaleW + 4)'(CoherentNum)) >> 4);
+
+  // fade edge, one energy more than twice the other. A symbol's energy is below 2^36, so the
+  // doubled sum keeps its top bit.
+  assign unbalanced = (energy_now_q > (energy_before_q << 1)) ||
+                      (energy_before_q > (energy_now_q << 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scale_step_q <= '0;
-    end else if (scale_start) begin
-      scale_step_q <= ScaleStepW'(1);
-    end else if (scale_step_q == ScaleStepW'(ScaleFrac + 1)) begin
-      scale_step_q <= '0;
-    end else if (scale_busy) begin
-      scale_step_q <= scale_step_q + 1'b1;
+      scale_lower_next_q <= 1'b0;
+      scale_total_next_q <= 1'b0;
+    end else begin
+      scale_total_next_q <= 1'b0;
+      if (scale_start) begin
+        scale_step_q <= ScaleStepW'(1);
+        scale_lower_next_q <= 1'b1;
+      end else if (scale_end) begin
+        scale_step_q <= '0;
+        scale_total_next_q <= !scale_lower_next_q;
+      end else if (scale_busy) begin
+        scale_step_q <= scale_step_q + 1'b1;
+      end else if (scale_lower_next_q) begin
+        scale_step_q <= ScaleStepW'(1);
+        scale_lower_next_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (scale_start) begin
-      scale_energy_q <= EnergySumW'(energy_q) + EnergySumW'(done_prev.energy);
+      scale_energy_q <= EnergySumW'(energy_upper_q) + EnergySumW'(done_prev.energy_upper);
+      energy_now_q <= EnergySumW'(energy_upper_q) + EnergySumW'(energy_lower_q);
+      energy_before_q <= EnergySumW'(done_prev.energy_upper) + EnergySumW'(done_prev.energy_lower);
       scale_q <= '0;
     end else if (scale_busy) begin
       scale_q <= (scale_q + scale_addend) >> 1;
+    end else if (scale_lower_next_q) begin
+      scale_energy_q <= EnergySumW'(energy_lower_q) + EnergySumW'(done_prev.energy_lower);
+      scale_upper_q <= scale_q;
+      scale_q <= '0;
+    end
+    if (scale_total_next_q) begin
+      scale_total_q <= scale_upper_q + scale_q;
+    end
+    if (state_q == StFinish) begin
+      unbalanced_q <= unbalanced;
     end
   end
 
+  // Interpolation takes this pair's tests alone. meas_o also needs the carrier's previous
+  // measured pair to have passed, because noise alone passes a single test now and then.
   assign measured = pair_q && (done_info_q.kind == SymD);
-  assign sent = measured && coherent_q;
+  assign coherent_pair = measured && coherent_q;
+  assign bands_pair = upper_coherent_q && lower_coherent_q;
+  assign sent = coherent_pair && coherent_last_q[done_info_q.carrier];
+  assign delay_sent = bands_pair && bands_last_q[done_info_q.carrier];
   // The window offsets wrap at 256 samples and carry the drift fraction, so their difference is
   // taken modulo 2^16 and rounded to whole samples. The drift between two symbols stays far below
   // half a sample, so the rounded step is the number of samples slipped.
@@ -710,12 +778,13 @@ module iw_chest_meas
   end
 
   // The tracked offset adds the measured delay change, so the pilots follow the signal's drift.
-  // A pair that fails the coherence test takes the known bin-shift turn and no delay change,
-  // because its angles are those of noise.
+  // A pair that fails the coherence test takes the known bin-shift turn, and the delay change
+  // is added only when both bands pass, because a band of noise alone gives a random slope.
   always_comb begin
-    if (sent) begin
+    if (coherent_pair) begin
       phase_now = done_prev.phase + angle_sum_q;
-      track_now = done_prev.track + done_info_q.win_offset - done_prev.win_offset + delay_now;
+      track_now = done_prev.track + done_info_q.win_offset - done_prev.win_offset +
+                  (bands_pair ? delay_now : '0);
     end else if (measured) begin
       phase_now = done_prev.phase + phase_t'(shift_distance_q <<< 6);
       track_now = done_prev.track + done_info_q.win_offset - done_prev.win_offset;
@@ -755,7 +824,9 @@ module iw_chest_meas
   logic signed [NoiseW+2:0] noise_next;
   assign finish = (state_q == StFinish3) && (done_info_q.epoch == epoch_i[done_info_q.carrier]) &&
                   !restart_i[done_info_q.carrier];
-  assign noise_update = finish && measured && !(done_info_q.data_index == '0);
+  // a failed pair whose energies differ by more than two straddles a fade edge
+  assign noise_update = finish && measured && !(done_info_q.data_index == '0) &&
+                        !(!coherent_q && unbalanced_q);
   assign noise_step = (NoiseW + 3)'(pair_noise_q) - (NoiseW + 3)'(noise_old_q) + (NoiseW + 3)'(8);
   assign noise_delta = noise_step >>> 4;
   assign noise_next = signed'({1'b0, noise_old_q}) + noise_delta;
@@ -768,6 +839,8 @@ module iw_chest_meas
       end
       ref_ok_q <= '0;
       noise_fresh_q <= '1;
+      coherent_last_q <= '1;
+      bands_last_q <= '1;
     end else begin
       if (start_live && start_info.kind == SymR) begin
         ref_ok_q[start_info.carrier] <= 1'b0;
@@ -783,8 +856,13 @@ module iw_chest_meas
         prev_q[done_info_q.carrier].win_offset <= done_info_q.win_offset;
         prev_q[done_info_q.carrier].track <= track_now;
         prev_q[done_info_q.carrier].phase <= phase_now;
-        prev_q[done_info_q.carrier].energy <= energy_q;
+        prev_q[done_info_q.carrier].energy_upper <= energy_upper_q;
+        prev_q[done_info_q.carrier].energy_lower <= energy_lower_q;
         prev_q[done_info_q.carrier].seg <= seg_now;
+      end
+      if (finish && measured) begin
+        coherent_last_q[done_info_q.carrier] <= coherent_q;
+        bands_last_q[done_info_q.carrier] <= bands_pair;
       end
       if (noise_update) begin
         noise_fresh_q[done_info_q.carrier] <= 1'b0;
@@ -800,6 +878,8 @@ module iw_chest_meas
           ref_ok_q[c] <= 1'b0;
           noise_q[c] <= '0;
           noise_fresh_q[c] <= 1'b1;
+          coherent_last_q[c] <= 1'b1;
+          bands_last_q[c] <= 1'b1;
         end
       end
     end
@@ -834,7 +914,7 @@ module iw_chest_meas
         meas_o.epoch <= done_info_q.epoch;
         meas_o.from_ref <= 1'b0;
         meas_o.phase_inc <= angle_sum_q - phase_t'(shift_distance_q <<< 6);
-        meas_o.delay <= delay_now;
+        meas_o.delay <= delay_sent ? delay_now : '0;
       end else if ((state_q == StRefOut) && (ref_pending_q.epoch == epoch_i[ref_pending_q.carrier])) begin
         meas_o.valid <= 1'b1;
         meas_o.carrier <= ref_pending_q.carrier;
@@ -903,8 +983,9 @@ module iw_chest_meas
   localparam int unsigned MeasureClocks = 32'(MulSteps) + 3 + (FifoDepth + 4) * PassClocks;
   localparam int unsigned RestartsInMeasure = 1;
 
-  if (ScaleFrac + 1 >= 3 * PassClocks) begin : g_scale_margin
-    $error("the energy scaling of %0d clocks outlasts the three vectoring passes", ScaleFrac + 1);
+  localparam int unsigned ScaleClocks = 2 * (ScaleFrac + 2) + 1;
+  if (ScaleClocks >= 3 * PassClocks) begin : g_scale_margin
+    $error("the energy scaling of %0d clocks outlasts the three vectoring passes", ScaleClocks);
   end
   if (MeasureClocks >= NumBinsOut) begin : g_symbol_margin
     $error("a measurement of %0d clocks outlasts a symbol of %0d bins", MeasureClocks, NumBinsOut);
@@ -947,7 +1028,10 @@ module iw_chest_meas
             !(measure_window && measure_restarted_q && restart_i[done_info_q.carrier]))
 
   `IW_ASSERT(cordic_start_idle_a, !cordic_start || !cordic_busy)
-  `IW_ASSERT(scale_before_sum_a, !((state_q == StVectorSum) && cordic_done && scale_busy))
+  logic scale_pending;
+  assign scale_pending = scale_busy || scale_lower_next_q || scale_total_next_q;
+
+  `IW_ASSERT(scale_before_sum_a, !((state_q == StVectorSum) && cordic_done && scale_pending))
   `IW_ASSERT(noise_not_negative_a,
              !noise_update || noise_fresh_q[done_info_q.carrier] || !noise_next[NoiseW+2])
   `IW_ASSERT(rotation_fifo_no_overflow_a,
