@@ -88,9 +88,11 @@ CASES = {
     "flat": dict(carriers=[0, 1, 2, 3], n_data=4, frames=3, snr_db=None, eps=0.0, ppm=0.0, q=0,
                  interp_set=[0, 1, 2, 3], seed=9, flat=True),
     # noise variance against the estimator in double precision, carriers at -24, -18 and -12 dBFS
-    # with 0, 2, 16 and 145 LSB^2 of noise per bin, one restarted frame per pair of settings
+    # with 0, 2, 16 and 145 LSB^2 of noise per bin, one restarted frame per pair of settings, and
+    # at -12 dBFS once more with the window offset drifting by 15/256 sample per symbol (50 ppm)
     "noise": dict(n_data=16, interp_set=2, seed=21, eps=0.01, noise_grid=True,
-                  levels=[-24.0, -18.0, -12.0], noise=[0.0, 2.0, 16.0, 145.0]),
+                  levels=[-24.0, -18.0, -12.0], noise=[0.0, 2.0, 16.0, 145.0], drift_level=-12.0,
+                  drift_step=15),
     # continual pilots without signal: zero and noise-only symbols after good ones, a silent frame
     # and a noise-only frame, pilot SNR of 5.5 and 2 dB, and amplitude steps on either side of the
     # coherence threshold
@@ -220,12 +222,13 @@ def rho_turns():
     return np.angle(ZC[v]) / (2 * np.pi) + (1 - SIGN[v]) / 4
 
 
-def pair_terms(cur, prev, dwin_tag, from_ref):
-    # E_n + E_(n-1) and |S| with the documented rotation alpha_i, in double precision
-    k = np.array(CONT_PILOTS) - DC
+def pair_terms(cur, prev, dwin_tag, from_ref, band=range(16)):
+    # E_n + E_(n-1) and |S| with the documented rotation alpha_i, in double precision, over the
+    # continual pilots of band
+    k = np.array(CONT_PILOTS)[band] - DC
     alpha = -k * wrap16(dwin_tag) / 256.0 / FFT_N
     if from_ref:
-        alpha = alpha + rho_turns()
+        alpha = alpha + rho_turns()[band]
     total = np.sum(cur * np.conj(prev) * np.exp(2j * np.pi * alpha))
     energy = float(np.sum(np.abs(cur) ** 2) + np.sum(np.abs(prev) ** 2))
     return energy, float(abs(total))
@@ -241,14 +244,19 @@ def noise_reference(pairs):
     return average
 
 
-def stream_symbol(events, rng, c, epoch, kind, frame, m, win_tag, cycle, scale, h, phase, sigma2):
+def stream_symbol(events, rng, c, epoch, kind, frame, m, win_tag, cycle, scale, h, phase, sigma2,
+                  silent=(), pilots=None):
+    # silent lists continual pilots sent with no signal, pilots replaces the received ones
     x = symbol_values(rng, kind, m)
+    x[[CONT_PILOTS[i] for i in silent]] = 0
     stored = np.zeros(LAST_V - FIRST_V + 1, complex)
     stored[4:4 + NUM_V] = scale * h * x * np.exp(2j * np.pi * phase) * \
         np.exp(2j * np.pi * K * (win_tag / 256.0) / FFT_N)
     if sigma2 > 0:
         stored += math.sqrt(sigma2 / 2) * (rng.standard_normal(stored.size) +
                                            1j * rng.standard_normal(stored.size))
+    if pilots is not None:
+        stored[np.array(CONT_PILOTS) + 4] = pilots
     stored_q = np.clip(np.round(stored.real), -32768, 32767) + \
         1j * np.clip(np.round(stored.imag), -32768, 32767)
     for idx, j in enumerate(range(FIRST_V, LAST_V + 1)):
@@ -275,7 +283,8 @@ def gen_noise(case_name, out_dir):
     p = CASES[case_name]
     rng = np.random.default_rng(p["seed"])
     n_data = p["n_data"]
-    grid = [(level, sigma2) for level in p["levels"] for sigma2 in p["noise"]]
+    grid = [(level, sigma2, 0) for level in p["levels"] for sigma2 in p["noise"]]
+    grid += [(p["drift_level"], sigma2, p["drift_step"]) for sigma2 in p["noise"]]
     events = []
     segments = []
     for c in range(4):
@@ -284,7 +293,7 @@ def gen_noise(case_name, out_dir):
         start = 200 + c * 1061
         h = channel(rng, c)
         phase = rng.random()
-        for s, (level, sigma2) in enumerate(grid[c::4]):
+        for s, (level, sigma2, drift) in enumerate(grid[c::4]):
             epoch = 1 + s
             scale = pilot_amplitude(level) * 3.0 / 4.0
             base = s * (n_data + 3)
@@ -294,7 +303,7 @@ def gen_noise(case_name, out_dir):
                 slot = base + pos
                 kind = KIND_S if pos == 0 else KIND_R if pos == 1 else KIND_D
                 m = pos - 2 if kind == KIND_D else 0
-                win_tag = 128 + 3 + 256 * (slot // 5)
+                win_tag = 128 + 3 + 256 * (slot // 5) + drift * pos
                 if prev_tag is not None:
                     phase += p["eps"] * (SYM_LEN + (win_tag - prev_tag) / 256.0) / FFT_N
                 prev_tag = win_tag
@@ -306,8 +315,9 @@ def gen_noise(case_name, out_dir):
                     pilots.append((win_tag, cp))
             pairs = [pair_terms(cur[1], prev[1], cur[0] - prev[0], False)
                      for prev, cur in zip(pilots, pilots[1:])]
-            segments.append({"carrier": c, "level": level, "noise": sigma2,
-                             "reference": noise_reference(pairs)})
+            segments.append({"carrier": c, "level": level, "noise": sigma2, "drift": drift,
+                             "reference": noise_reference(pairs),
+                             "amplitude": float(np.max(np.abs(np.concatenate([x[1] for x in pilots]))))})
             events.append((end + 2000, "N", [c]))
             if s < len(grid[c::4]) - 1:
                 events.append((end + 3000, "X", [c, epoch + 1]))
@@ -340,8 +350,10 @@ def check_noise(case_name, data, log):
         worst_abs = max(worst_abs, error)
         worst_rel = max(worst_rel, relative)
         limit = max(1.0, 0.02 * want)
-        print(f"MEASURED chest_{case_name} carrier {c} at {seg['level']:.0f} dBFS with "
-              f"{seg['noise']:.0f} LSB^2 per bin: NOISE_VAR {got} (reference {want}, limit {limit:.1f})")
+        drift = f", drift {seg['drift']}/256 sample per symbol" if seg["drift"] else ""
+        print(f"MEASURED chest_{case_name} carrier {c} at {seg['level']:.0f} dBFS{drift} with "
+              f"{seg['noise']:.0f} LSB^2 per bin: NOISE_VAR {got} (reference {want}, limit {limit:.1f}, "
+              f"largest pilot {seg['amplitude']:.0f} LSB)")
         if error > limit:
             failures.append(f"carrier {c} at {seg['level']:.0f} dBFS, {seg['noise']:.0f} LSB^2: "
                             f"NOISE_VAR {got}, reference {want}")
@@ -360,7 +372,21 @@ FADE_FRAMES = [
     ["good", "good"] + ["good"] * 2 + [("snr", 5.5)] * 6 + [("snr", 2.0)] * 4 + ["good"] * 4,
     ["noise"] * 18,
     ["good"] * 18,
+    [("snr", 30.0)] * 18,
+    [("snr", 30.0)] * 9 + [("fade", 30.0)] + [("snr", 30.0)] * 8,
+    [("snr", 30.0)] * 9 + [("fade", 30.0)] * 3 + [("snr", 30.0)] * 6,
+    ["good"] * 4 + [("upper", 30.0)] * 5 + ["good"] * 2 + [("lower", 30.0)] * 5 + ["good"] * 2,
+    ["good"] * 4 + ["noise"] * 2 + ["repeat"] + ["noise"] * 2 + ["repeat"] + ["noise"] * 2 +
+    ["good"] * 6,
 ]
+
+# the carrier restarts before this frame, so that its fresh noise average starts at 30 dB
+# pilot SNR, and the frames after it with a fade in mid-frame read the noise variance before
+# every data symbol
+RESTART_FRAME = 5
+NOISE_FRAMES = (6, 7)
+UPPER = list(range(8, 16))
+LOWER = list(range(8))
 
 
 def gen_fade(case_name, out_dir):
@@ -374,8 +400,14 @@ def gen_fade(case_name, out_dir):
     amplitude = pilot_amplitude(p["level"]) * 3.0 / 4.0
     symbols = []
     prev_tag = None
+    last = (True, True)
+    epoch = 1
     for frame, modes in enumerate(FADE_FRAMES):
         prev = None
+        if frame == RESTART_FRAME:
+            epoch = 2
+            last = (True, True)
+            events.append((start + frame * (n_data + 2) * CLOCKS_PER_SYMBOL - 1000, "X", [0, epoch]))
         for pos, mode in enumerate(modes):
             slot = frame * (n_data + 2) + pos
             kind = KIND_S if pos == 0 else KIND_R if pos == 1 else KIND_D
@@ -387,32 +419,56 @@ def gen_fade(case_name, out_dir):
             prev_tag = win_tag
             name = mode if isinstance(mode, str) else mode[0]
             scale, sigma2 = amplitude, p["noise"]
+            silent, pilots = (), None
+            if isinstance(mode, tuple) and name != "gain":
+                sigma2 = pilot_amplitude(p["level"]) ** 2 / 10 ** (mode[1] / 10)
             if name == "zero":
                 scale, sigma2 = 0.0, 0.0
-            elif name == "noise":
+            elif name in ("noise", "fade", "repeat"):
                 scale = 0.0
             elif name == "gain":
                 scale = amplitude * mode[1]
-            elif name == "snr":
-                sigma2 = pilot_amplitude(p["level"]) ** 2 / 10 ** (mode[1] / 10)
-            end, cp = stream_symbol(events, rng, 0, 1, kind, frame, m, win_tag,
-                                    start + slot * CLOCKS_PER_SYMBOL, scale, h, phase, sigma2)
+            elif name in ("upper", "lower"):
+                silent = LOWER if name == "upper" else UPPER
+            if name == "repeat":
+                # noise whose pilots repeat the previous symbol's, a noise pair that passes
+                k = np.array(CONT_PILOTS) - DC
+                pilots = prev[1] * np.exp(2j * np.pi * k * wrap16(win_tag - prev[0]) / 256.0 / FFT_N)
+            cycle = start + slot * CLOCKS_PER_SYMBOL
+            if frame in NOISE_FRAMES and kind == KIND_D:
+                events.append((cycle - 100, "N", [0]))
+            end, cp = stream_symbol(events, rng, 0, epoch, kind, frame, m, win_tag, cycle, scale, h,
+                                    phase, sigma2, silent, pilots)
             if kind == KIND_R:
-                events.append((end + 6, "S", [0, 1, frame, 1, 0]))
+                events.append((end + 6, "S", [0, epoch, frame, 1, 0]))
             if kind == KIND_D:
-                energy, magnitude = pair_terms(cp, prev[1], win_tag - prev[0], m == 0)
-                ratio = 2 * magnitude / energy if energy > 0 else 0.0
+                ratios = []
+                for band in (range(16), UPPER, LOWER):
+                    energy, magnitude = pair_terms(cp[band], prev[1][band], win_tag - prev[0], m == 0,
+                                                   band)
+                    ratios.append(2 * magnitude / energy if energy > 0 else 0.0)
+                ratio = ratios[0]
                 if abs(ratio - COHERENT_FRACTION) < 0.005:
                     raise SystemExit(f"fade case: pair ratio {ratio:.4f} too close to the threshold")
+                passed = [r > COHERENT_FRACTION for r in ratios]
+                if passed[0] and min(abs(r - COHERENT_FRACTION) for r in ratios[1:]) < 0.005:
+                    raise SystemExit(f"fade case: band ratios {ratios[1]:.4f} {ratios[2]:.4f} too close "
+                                     "to the threshold")
+                bands = passed[1] and passed[2]
                 symbols.append({"frame": frame, "m": m, "end": end, "mode": name,
-                                "prev_mode": prev[2], "ratio": ratio,
-                                "sent": ratio > COHERENT_FRACTION,
+                                "prev_mode": prev[2], "ratio": ratio, "ratios": ratios,
+                                "sent": passed[0] and last[0], "delay": bands and last[1],
+                                "d_added": passed[0] and bands,
+                                "dwin": wrap16(win_tag - prev[0]),
                                 "phase": wrap16(round(p["eps"] * distance / FFT_N * 65536))})
+                last = (passed[0], bands)
             prev = (win_tag, cp, name)
+        if frame in NOISE_FRAMES:
+            events.append((start + (slot + 1) * CLOCKS_PER_SYMBOL - 100, "N", [0]))
     write_stimulus(out_dir, events, {"case": case_name, "symbols": symbols})
 
 
-def coherence_rates(case_name, trials=200000):
+def coherence_rates(case_name, trials=200000, symbols=4000000, chunk=250000):
     # pass rate of the coherence test on pairs of sixteen pilots with a common channel and
     # independent noise of unit power, by pilot SNR
     rng = np.random.default_rng(5)
@@ -427,16 +483,37 @@ def coherence_rates(case_name, trials=200000):
         label = "noise alone" if snr_db is None else f"pilot SNR {snr_db} dB"
         print(f"MEASURED chest_{case_name} coherence test passed, {label}: {rate:.2f} % "
               f"of {trials} pairs")
+    # runs of noise-only symbols, so that consecutive pairs share a symbol as they do in a fade
+    for pilots in (16, 8):
+        single = double = pairs = 0
+        for _ in range(symbols // chunk):
+            noise = rng.standard_normal((chunk, pilots)) + 1j * rng.standard_normal((chunk, pilots))
+            magnitude = np.abs(np.sum(noise[1:] * np.conj(noise[:-1]), axis=1))
+            power = np.sum(np.abs(noise) ** 2, axis=1)
+            passed = 2 * magnitude > COHERENT_FRACTION * (power[1:] + power[:-1])
+            single += int(np.sum(passed))
+            double += int(np.sum(passed[1:] & passed[:-1]))
+            pairs += passed.size - 1
+        print(f"MEASURED chest_{case_name} noise alone on {pilots} pilots: one pair passes "
+              f"{single / (pairs + symbols // chunk):.2e}, two consecutive pairs pass {double / pairs:.2e} "
+              f"({double} of {pairs} pairs)")
 
 
 def check_fade(case_name, data, log):
     failures = []
     meas = []
+    done = {}
+    noise = []
     with open(log, encoding="utf-8") as handle:
         for line in handle:
             parts = line.split()
             if parts and parts[0] == "MEAS":
                 meas.append([int(x) for x in parts[1:]])
+            elif parts and parts[0] == "DONE":
+                cycle, _, kind, frame, m, track = (int(x) for x in parts[1:])
+                done[(frame, kind, m)] = (cycle, track)
+            elif parts and parts[0] == "NOISE":
+                noise.append((int(parts[1]), int(parts[3])))
             elif parts and (parts[0] in ("ERROR", "FATAL") or "%Error" in line or
                             "Assertion failed" in line):
                 failures.append("testbench: " + line.strip())
@@ -444,6 +521,7 @@ def check_fade(case_name, data, log):
     claimed = set()
     tally = {}
     worst_phase = 0
+    one_sided = [0, 0, 0]
     for sym in data["symbols"]:
         mine = [i for i, x in enumerate(data_meas) if sym["end"] < x[0] <= sym["end"] + 400]
         claimed.update(mine)
@@ -458,15 +536,53 @@ def check_fade(case_name, data, log):
                             f"{sent} measurements, want {want}")
         elif sent and sym["mode"] == "good" and sym["prev_mode"] == "good":
             worst_phase = max(worst_phase, abs(wrap16(data_meas[mine[0]][4] - sym["phase"])))
+        if sent == 1 and not sym["delay"]:
+            one_sided[0] += 1
+            if data_meas[mine[0]][5] != 0:
+                failures.append(f"frame {sym['frame']} D{sym['m']} ({key}): delay "
+                                f"{data_meas[mine[0]][5]}, want 0")
+        previous = (sym["frame"], KIND_D, sym["m"] - 1) if sym["m"] else (sym["frame"], KIND_R, 0)
+        current = (sym["frame"], KIND_D, sym["m"])
+        if current not in done or previous not in done:
+            failures.append(f"frame {sym['frame']} D{sym['m']}: no done event")
+        elif not sym["d_added"]:
+            one_sided[1] += 1
+            step = wrap16(done[current][1] - done[previous][1] - sym["dwin"])
+            one_sided[2] = max(one_sided[2], abs(step))
+            if step != 0:
+                failures.append(f"frame {sym['frame']} D{sym['m']} ({key}): tracked offset moved "
+                                f"{step} (1/256 sample) beyond the window step")
     if len(claimed) != len(data_meas):
         failures.append(f"{len(data_meas) - len(claimed)} measurements of no data symbol")
     for key, (pairs, sent, want) in sorted(tally.items()):
         print(f"MEASURED chest_{case_name} pairs {key}: {pairs}, measurements sent {sent} "
               f"(expected {want})")
+    print(f"MEASURED chest_{case_name} measurements without both bands: {one_sided[0]}, "
+          f"all with delay 0 unless listed as failures")
+    print(f"MEASURED chest_{case_name} pairs without a delay step: {one_sided[1]}, largest tracked "
+          f"offset step beyond the window step {one_sided[2]} (1/256 sample)")
     for sym in data["symbols"]:
         if sym["mode"] == "gain" or sym["prev_mode"] == "gain":
             print(f"MEASURED chest_{case_name} amplitude step, frame {sym['frame']} D{sym['m']}: "
                   f"2|S|/E {sym['ratio']:.3f}, measurement {'expected' if sym['sent'] else 'not expected'}")
+    for frame in NOISE_FRAMES:
+        syms = [x for x in data["symbols"] if x["frame"] == frame]
+        first_fade = min(x["m"] for x in syms if x["mode"] == "fade")
+        faded = sum(x["mode"] == "fade" for x in syms)
+        fade_end = next(x["end"] for x in syms if x["m"] == first_fade)
+        start = syms[0]["end"] - 1000
+        readings = [(cycle, value) for cycle, value in noise if cycle > start and
+                    cycle < syms[-1]["end"] + CLOCKS_PER_SYMBOL]
+        before = [value for cycle, value in readings if cycle < fade_end]
+        after = [value for cycle, value in readings if cycle > fade_end]
+        if not before or not after or before[-1] <= 0:
+            failures.append(f"frame {frame}: noise readings missing")
+            continue
+        worst = max(abs(10 * math.log10(max(value, 1) / before[-1])) for value in after)
+        print(f"MEASURED chest_{case_name} fade of {faded} data symbols at 30 dB pilot SNR: NOISE_VAR "
+              f"{before[-1]} before, {min(after)} to {max(after)} after, worst {worst:.2f} dB (limit 1 dB)")
+        if worst > 1.0:
+            failures.append(f"frame {frame}: NOISE_VAR moved {worst:.2f} dB across a fade of {faded}")
     coherence_rates(case_name)
     print(f"MEASURED chest_{case_name} phase increment worst error between good symbols: "
           f"{worst_phase} (2^-16 turn)")

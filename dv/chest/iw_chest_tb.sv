@@ -227,6 +227,11 @@ module iw_chest_tb;
                 re.tag.carrier, re.tag.epoch, re.tag.frame, re.tag.data_index, re.v, re.pilot,
                 re.tag.first, re.tag.last, y_re, y_im, h_re, h_im, re.noise_var, re.stale);
     end
+    if (rst_n && dut.measured.valid) begin
+      $fdisplay(log_file, "DONE %0d %0d %0d %0d %0d %0d", cycle, dut.measured.info.carrier,
+                dut.measured.info.kind, dut.measured.info.frame, dut.measured.info.data_index,
+                int'(dut.measured.info.win_offset));
+    end
     if (rst_n && meas.valid) begin
       $fdisplay(log_file, "MEAS %0d %0d %0d %0d %0d %0d", cycle, meas.carrier, meas.epoch,
                 meas.from_ref, phase_inc, delay);
