@@ -148,10 +148,11 @@ Continual pilots
 
 The sixteen continual pilots v_i (i = 0 .. 15) are those of the waveform
 chapter, i < 8 below DC. For every stored symbol the estimator keeps the
-carrier's last continual-pilot bins Y(v_i) and their energy sum
-E = sum |Y(v_i)|^2. For a data symbol n whose previous stored symbol n - 1 is
-D_(m-1) of the same frame, or R of the same frame with a passed check, it
-forms
+carrier's last continual-pilot bins Y(v_i) and the energy sums of the two
+bands, E_U = sum over i >= 8 of |Y(v_i)|^2 and E_L = sum over i < 8 of
+|Y(v_i)|^2, with E = E_U + E_L. For a data symbol n whose previous stored
+symbol n - 1 is D_(m-1) of the same frame, or R of the same frame with a
+passed check, it forms
 
 .. math::
 
@@ -185,9 +186,11 @@ S = U + L:
        samples and rounded to whole samples because W carries the drift
        fraction (the drift between two symbols is below 0.06 sample)
    * - cumulative phase
-     - Phi_n = Phi_(n-1) + dPhi, with Phi of R equal to 0
+     - Phi_n = Phi_(n-1) + dPhi when T_S passes, else Phi_(n-1) + 64 q D,
+       with Phi of R equal to 0
    * - tracked offset
-     - T_n = T_(n-1) + (W_n - W_(n-1)) + d, with T of R equal to W of R
+     - T_n = T_(n-1) + (W_n - W_(n-1)) + d when T_S, T_U and T_L pass, else
+       T_(n-1) + (W_n - W_(n-1)), with T of R equal to W of R
 
 The cumulative phase keeps the bin-shift rotation 64 q D because the
 interpolation must undo the real phase difference between two symbols. It is
@@ -209,6 +212,17 @@ of D0, because D0 is read with the new bin shift. On a failed check the
 previous bins are marked invalid, so D0 starts a new common phase (Phi = 0)
 and sends no measurement.
 
+The energies of the pair R to D0 are those of the bins used for S. E_n is
+summed over D0's bins as they stream. E_(n-1), E_U,(n-1) and E_L,(n-1) are
+summed over R's bins as R streams, at R's own bin shift, while the previous
+bins of D0 are the copy at s = q'. With q' nonzero the two sets of R bins
+differ, but every R bin holds a Zadoff-Chu value of unit magnitude, so both
+sets carry the energy of the channel over the same band, and they differ only
+by the change of |H| over q' bins. Noiseless, 2 |S| / (E_n + E_(n-1)) is then
+2 (4/3) / (1 + 16/9) = 0.96 for every q', and the same in each band, well
+above the threshold. The cases ``full``, ``wrap`` and ``rback`` (q' = 2) and
+``rfail`` (q' = -2) of ``make test-chest-NAME`` measure D0 after such a copy.
+
 Every carrier has its own capture, so the R symbols of other carriers may
 stream, back to back or at any alignment, before a carrier's search result
 arrives. The copy of the sixteen values takes at most about 50 clocks after
@@ -223,37 +237,61 @@ overwrites the capture, comes a whole frame later.
 Measurements
 ~~~~~~~~~~~~
 
-meas_o pulses once for every data symbol that has a valid previous symbol
-and passes the coherence test below, with from_ref low, phase_inc the loop
-increment and delay the delay change d. Its carrier and epoch are those of
+Every data symbol that has a valid previous symbol is measured, and its pair
+gets three coherence tests with the same fraction:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Passes when
+   * - T_S
+     - 2 |S| > 9/16 (E_n + E_(n-1))
+   * - T_U
+     - 2 |U| > 9/16 (E_U,n + E_U,(n-1))
+   * - T_L
+     - 2 |L| > 9/16 (E_L,n + E_L,(n-1))
+
+The comparisons are strict, so a pair without energy (ADC input zero) fails
+them. For a signal power P and a noise power N per pilot, 2 |S| / (E_n +
+E_(n-1)) is about P / (P + N), while for noise alone |S| is small against the
+energies. The fraction 9/16 is chosen so that a test passes at the operating
+point and seldom on noise alone. T_S decides the common phase. The delay
+change d takes the angles of U and L, so it needs both band tests, because a
+band whose pilots are lost (a notch on one band edge) gives an angle of noise
+and a slope that is nearly uniform over +-1.38 samples.
+
+A measured pair takes dPhi into its cumulative phase only when T_S passes,
+and d into its tracked offset only when T_U and T_L pass as well, as given
+in the table above. A pair that fails T_S takes the bin-shift turn 64 q D,
+the turn of a loop increment of zero, because the angles of a pair without
+signal would otherwise turn the pilots of the neighbouring symbols in the
+interpolation. The rest of its measurement step is that of any measured
+pair.
+
+The carrier keeps two bits for the loops, the T_S result and the result of
+T_U and T_L of its last measured pair. meas_o pulses, with from_ref low and
+phase_inc the loop increment, when T_S passes for this pair and for the last
+measured pair. Its delay is d when T_U and T_L pass for this pair and for
+the last measured pair, and zero otherwise, and a zero delay moves neither
+the window nor the loop. The two bits are then updated. A restart sets both,
+so the first pair after an acquisition measures at once, and a symbol that
+is not measured leaves them. The carrier and epoch of a pulse are those of
 the symbol. D0 after a failed check, and a data symbol whose previous data
-symbol is missing, send nothing and take the cumulative phase of their
+symbol is missing, are not measured and take the cumulative phase of their
 previous symbol (or 0 at D0). Their tracked offset is
 T_(n-1) + (W_n - W_(n-1)), or W_n at D0.
 
-The coherence test passes when
-
-.. math::
-
-   2 |S| > \tfrac{9}{16} \left(E_n + E_{n-1}\right)
-
-with the energies of the noise variance below. The comparison is strict, so
-a pair without energy (ADC input zero) fails it. For a signal power P and a
-noise power N per pilot, 2 |S| / (E_n + E_(n-1)) is about P / (P + N), while
-for noise alone |S| is small against the energies. The fraction 9/16 is
-chosen so that the test passes at the operating point and almost never on
-noise alone. A Monte Carlo of 200,000 pairs of sixteen pilots
-(``make test-chest-fade``) gives pass rates of 99.96 % at a pilot SNR of
-5.5 dB, which is a data SNR of 3 dB, 77 % at 2 dB and 0.29 % for noise alone.
-
-A data symbol that fails the test sends no measurement, but the rest of its
-measurement step is that of a measured symbol, with two exceptions. Its
-cumulative phase is Phi_(n-1) + 64 q D, the bin-shift turn with a loop
-increment of zero, and its tracked offset is T_(n-1) + (W_n - W_(n-1)) with
-no delay change. The angles of a pair without signal are those of noise, and
-would otherwise turn the pilots of the neighbouring symbols in the
-interpolation. The pair still updates the noise average, because its noise
-term E_n + E_(n-1) - 2 |S| is then the noise alone.
+Two consecutive passes are asked of the loops because noise alone passes a
+single test now and then, and a long fade would otherwise send false
+measurements that move the phase loop by up to 2^17 and its window rate by
+up to 0.02 sample per symbol each. A Monte Carlo (``make test-chest-fade``)
+gives the pass rates of the single test on 200,000 pairs of sixteen pilots:
+99.96 % at a pilot SNR of 5.5 dB, which is a data SNR of 3 dB, 77 % at 2 dB
+and 0.29 % for noise alone. Over a run of four million noise-only symbols,
+one pair passes at a rate of 2.7e-3 and two consecutive pairs at 6.5e-6 for
+sixteen pilots, and 5.8e-2 and 3.5e-3 for one band of eight. The price is one
+measurement, the first pair after a fade.
 
 After every passed R, once the reference job has read R, meas_o pulses with
 from_ref high, phase_inc zero and delay the absolute window delay of R
@@ -300,9 +338,28 @@ which is the mean of |Y_n - Y_(n-1) e^(j theta)|^2 / 2 over the sixteen
 pilots for the best common rotation, rounded to the nearest integer (half
 up). The pair R to D0 gives no noise value because the two symbols carry
 pilots of different amplitude. The carrier's average is
-N <- N + ((sigma^2 - N) >>> 4), and the first value after a restart loads N
-directly. noise_var_o[c] is N, saturated to 32 bits, and every RE of a job
-carries the value of its carrier at the job's start.
+N <- N + ((sigma^2 - N) >>> 4). noise_var_o[c] is N, saturated to 32 bits,
+and every RE of a job carries the value of its carrier at the job's start.
+
+Every measured pair updates the average, except a pair that fails T_S and
+whose energies differ by more than a factor of two, that is
+E_n > 2 E_(n-1) or E_(n-1) > 2 E_n. Such a pair straddles a fade edge, one
+good symbol and one faded. Its noise term is about 16 P + 32 N, so its
+sigma^2 is about P / 2 + N, and at a pilot SNR of 30 dB a single faded symbol
+would raise N many times over for tens of symbols. Leaving out every pair
+that fails T_S instead would bias N low at low SNR, because the pairs that
+fail there are those with the most noise, so only the unbalanced ones are
+left out. A pair inside a fade is balanced and gives the noise alone. After a
+restart the first pair that is not left out loads N directly.
+``make test-chest-fade`` fades one and three data symbols in mid-frame at a
+pilot SNR of 30 dB and requires every NOISE_VAR read after the fade to stay
+within 1 dB of the value before it. It measured 0.09 dB after the single
+symbol and 0.26 dB after the three.
+
+A pair that passes T_S always updates the average. A pair at the edge of a
+fade of one band only (the upper pilots good, the lower ones lost) passes T_S
+with balanced energies, and its term is about P / 4 for the eight lost
+pilots, so such an edge raises N as a fade edge of both bands would.
 
 The noise term of a strong carrier is a small difference of two large
 numbers. At a pilot SNR of 50 dB it is about 10^-5 of E_n + E_(n-1), and
@@ -310,9 +367,13 @@ with the converter's quantization alone 10^-7. The energies are exact sums
 of integer products, and |S| is taken without rounding of the products, so
 the term is computed in CORDIC units as described under CORDIC. Against the
 estimator computed in double precision from the same bins, NOISE_VAR is
-within 1 LSB^2, 0.7 % at most, for carriers at levels equivalent to -24 to
--12 dBFS with 0 to 145 LSB^2 of noise per bin (``make test-chest-noise``,
-whose limit is the larger of 1 LSB^2 and 2 %).
+within 1 LSB^2 for carriers at levels equivalent to -24 to -12 dBFS with 0
+to 145 LSB^2 of noise per bin, with whole-sample window steps and at -12 dBFS
+also with the window offset drifting by 15/256 sample per symbol (50 ppm),
+so that the pilots are turned by angles that are not multiples of the table's
+steps (``make test-chest-noise``, whose limit is the larger of 1 LSB^2 and
+2 %). The largest continual pilot of that test, at the -12 dBFS end, is 6,356
+LSB.
 
 CORDIC
 ~~~~~~
@@ -330,12 +391,19 @@ add), so a pass occupies the CORDIC for 34 clocks.
 
 A pass scales the magnitude by K = 1.6468, so the vectoring of S returns
 K^2 |S| with K^2 = 2.711819, in units of a quarter product LSB because of the
-guard bits. Rather than scaling that magnitude back, the energy sum
-E_n + E_(n-1) is multiplied by K^2 / 2 = 1.3559097 with 32 fraction bits into
-the same units, one bit per clock while the three vectoring passes run. The
-difference of the two is the noise term in CORDIC units, and it is brought
-back to LSB^2 with 2 / K^2 as 48,334 / 2^16, whose rounding scales only the
-noise term. The coherence test compares the same two quantities.
+guard bits. Rather than scaling that magnitude back, the band energy sums
+E_U,n + E_U,(n-1) and E_L,n + E_L,(n-1) are multiplied by K^2 / 2 into the
+same units. The constant is 5,823,587,704 / 2^32 (1.35590967), applied least
+significant bit first: each of 33 steps adds 8 times the energy sum when the
+step's bit of the constant is set and then halves, truncating, so the result
+is in quarter product LSB. One multiplier does the upper band from the start
+of the upper pass (33 clocks) and the lower band right after it, and the
+total is the sum of the two scaled bands, ready before the sum pass ends, so
+no clock is added to the measurement. The difference of the total and the
+magnitude of S is the noise term in CORDIC units, and it is brought back to
+LSB^2 with 2 / K^2 as 48,334 / 2^16, whose rounding scales only the noise
+term. The three coherence tests compare the vectored magnitudes of S, U and
+L with floor(9 x / 16) of the matching scaled energies x.
 
 Jobs
 ----

@@ -79,9 +79,13 @@ Features and tests
        and ``v1``
      - pilots, interpolation sets on flat channels, common phase, noise
        variance against the estimator in double precision from -24 to
-       -12 dBFS and from 0 to 145 LSB^2 per bin, no measurement from pilots
-       without signal (zero, noise alone, a silent and a noise-only frame)
-       and the coherence threshold on both sides, reference jobs across
+       -12 dBFS and from 0 to 145 LSB^2 per bin, also with a drift of
+       15/256 sample per symbol, no measurement from pilots without signal
+       (zero, noise alone, a silent and a noise-only frame) and the
+       coherence threshold on both sides, no delay change from one band
+       without signal (either band), no measurement after a single noise
+       pair that passes, noise variance within 1 dB across a fade of one and
+       of three data symbols, reference jobs across
        restarts, R symbols of two carriers back to back, windows placed before R's correction (early by 15 and
        68 samples, late by 22, every symbol to -38 dB), stale bits after lost
        data symbols and a lost R, a restart in every clock of a reference
