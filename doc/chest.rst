@@ -396,10 +396,10 @@ E_U,n + E_U,(n-1) and E_L,n + E_L,(n-1) are multiplied by K^2 / 2 into the
 same units. The constant is 5,823,587,704 / 2^32 (1.35590967), applied least
 significant bit first: each of 33 steps adds 8 times the energy sum when the
 step's bit of the constant is set and then halves, truncating, so the result
-is in quarter product LSB. One multiplier does the upper band from the start
-of the upper pass (33 clocks) and the lower band right after it, and the
-total is the sum of the two scaled bands, ready before the sum pass ends, so
-no clock is added to the measurement. The difference of the total and the
+is in quarter product LSB. The two bands are scaled side by side in the 33
+clocks from the start of the upper pass, sharing the bit of the constant, and
+the total is the sum of the two scaled bands, ready long before the sum pass
+ends, so no clock is added to the measurement. The difference of the total and the
 magnitude of S is the noise term in CORDIC units, and it is brought back to
 LSB^2 with 2 / K^2 as 48,334 / 2^16, whose rounding scales only the noise
 term. The three coherence tests compare the vectored magnitudes of S, U and

@@ -32,7 +32,7 @@ module iw_chest_meas
   localparam int unsigned MeasW = ProductW + 5 + GuardW;
   localparam int unsigned AccW = MeasW;
 
-  // The energy sum is scaled by the gain of the two passes, K^2 / 2 = 1.35590967344, so that the
+  // The energy sums are scaled by the gain of the two passes, K^2 / 2 = 1.35590967344, so that the
   // noise term is taken in cordic units. The constant is held to 40 fraction bits and applied
   // with ScaleFrac of them, one bit per clock while the band sums are vectored, so its rounding
   // stays below one product LSB for energy sums below 2^ScaleFrac.
@@ -463,8 +463,8 @@ module iw_chest_meas
   logic rotate_upper_q;
   phase_t angle_upper_q, angle_lower_q, angle_sum_q;
   logic signed [AccW-1:0] sum_total_re, sum_total_im;
-  logic [ScaleW-1:0] scale_q;
   logic [ScaleW-1:0] scale_upper_q;
+  logic [ScaleW-1:0] scale_lower_q;
   logic [ScaleW-1:0] scale_total_q;
   logic [ScaleW-1:0] coherent_floor;
   logic [ScaleW-1:0] upper_floor;
@@ -664,19 +664,16 @@ module iw_chest_meas
 
   assign done_prev = prev_q[done_info_q.carrier];
 
-  // Band energy sums times K^2 / 2, lsb first, the upper band from the start of the upper pass
-  // and the lower band right after it, so both are scaled while the band sums are vectored.
-  // The total is the sum of the two scaled band energies.
-  logic [EnergySumW-1:0] scale_energy_q;
+  // band energy sums times K^2 / 2, lsb first, while the band sums are vectored
+  logic [EnergySumW-1:0] scale_energy_upper_q, scale_energy_lower_q;
   logic [EnergySumW-1:0] energy_now_q, energy_before_q;
   logic [ScaleStepW-1:0] scale_step_q;
-  logic scale_lower_next_q;
   logic scale_total_next_q;
   logic scale_busy;
   logic scale_start;
   logic scale_end;
   logic scale_bit;
-  logic [ScaleW-1:0] scale_addend;
+  logic [ScaleW-1:0] scale_addend_upper, scale_addend_lower;
   logic unbalanced;
   logic unbalanced_q;
 
@@ -684,12 +681,13 @@ module iw_chest_meas
   assign scale_start = (state_q == StIdle) && (state_d == StVectorUpper);
   assign scale_end = scale_step_q == ScaleStepW'(ScaleFrac + 1);
   assign scale_bit = ScaleGain[scale_step_q-1'b1];
-  assign scale_addend = scale_bit ? (ScaleW'(scale_energy_q) << (GuardW + 1)) : '0;
+  assign scale_addend_upper = scale_bit ? (ScaleW'(scale_energy_upper_q) << (GuardW + 1)) : '0;
+  assign scale_addend_lower = scale_bit ? (ScaleW'(scale_energy_lower_q) << (GuardW + 1)) : '0;
 
   // coherence floors, 9 / 16 of the scaled energy sums
   assign coherent_floor = ScaleW'(((ScaleW + 4)'(scale_total_q) * (ScaleW + 4)'(CoherentNum)) >> 4);
   assign upper_floor = ScaleW'(((ScaleW + 4)'(scale_upper_q) * (ScaleW + 4)'(CoherentNum)) >> 4);
-  assign lower_floor = ScaleW'(((ScaleW + 4)'(scale_q) * (ScaleW + 4)'(CoherentNum)) >> 4);
+  assign lower_floor = ScaleW'(((ScaleW + 4)'(scale_lower_q) * (ScaleW + 4)'(CoherentNum)) >> 4);
 
   // fade edge, one energy more than twice the other. A symbol's energy is below 2^36, so the
   // doubled sum keeps its top bit.
@@ -699,40 +697,33 @@ module iw_chest_meas
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scale_step_q <= '0;
-      scale_lower_next_q <= 1'b0;
       scale_total_next_q <= 1'b0;
     end else begin
-      scale_total_next_q <= 1'b0;
+      scale_total_next_q <= scale_end;
       if (scale_start) begin
         scale_step_q <= ScaleStepW'(1);
-        scale_lower_next_q <= 1'b1;
       end else if (scale_end) begin
         scale_step_q <= '0;
-        scale_total_next_q <= !scale_lower_next_q;
       end else if (scale_busy) begin
         scale_step_q <= scale_step_q + 1'b1;
-      end else if (scale_lower_next_q) begin
-        scale_step_q <= ScaleStepW'(1);
-        scale_lower_next_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (scale_start) begin
-      scale_energy_q <= EnergySumW'(energy_upper_q) + EnergySumW'(done_prev.energy_upper);
+      scale_energy_upper_q <= EnergySumW'(energy_upper_q) + EnergySumW'(done_prev.energy_upper);
+      scale_energy_lower_q <= EnergySumW'(energy_lower_q) + EnergySumW'(done_prev.energy_lower);
       energy_now_q <= EnergySumW'(energy_upper_q) + EnergySumW'(energy_lower_q);
       energy_before_q <= EnergySumW'(done_prev.energy_upper) + EnergySumW'(done_prev.energy_lower);
-      scale_q <= '0;
+      scale_upper_q <= '0;
+      scale_lower_q <= '0;
     end else if (scale_busy) begin
-      scale_q <= (scale_q + scale_addend) >> 1;
-    end else if (scale_lower_next_q) begin
-      scale_energy_q <= EnergySumW'(energy_lower_q) + EnergySumW'(done_prev.energy_lower);
-      scale_upper_q <= scale_q;
-      scale_q <= '0;
+      scale_upper_q <= (scale_upper_q + scale_addend_upper) >> 1;
+      scale_lower_q <= (scale_lower_q + scale_addend_lower) >> 1;
     end
     if (scale_total_next_q) begin
-      scale_total_q <= scale_upper_q + scale_q;
+      scale_total_q <= scale_upper_q + scale_lower_q;
     end
     if (state_q == StFinish) begin
       unbalanced_q <= unbalanced;
@@ -983,7 +974,7 @@ module iw_chest_meas
   localparam int unsigned MeasureClocks = 32'(MulSteps) + 3 + (FifoDepth + 4) * PassClocks;
   localparam int unsigned RestartsInMeasure = 1;
 
-  localparam int unsigned ScaleClocks = 2 * (ScaleFrac + 2) + 1;
+  localparam int unsigned ScaleClocks = ScaleFrac + 2;
   if (ScaleClocks >= 3 * PassClocks) begin : g_scale_margin
     $error("the energy scaling of %0d clocks outlasts the three vectoring passes", ScaleClocks);
   end
@@ -1029,7 +1020,7 @@ module iw_chest_meas
 
   `IW_ASSERT(cordic_start_idle_a, !cordic_start || !cordic_busy)
   logic scale_pending;
-  assign scale_pending = scale_busy || scale_lower_next_q || scale_total_next_q;
+  assign scale_pending = scale_busy || scale_total_next_q;
 
   `IW_ASSERT(scale_before_sum_a, !((state_q == StVectorSum) && cordic_done && scale_pending))
   `IW_ASSERT(noise_not_negative_a,
