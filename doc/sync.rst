@@ -695,10 +695,13 @@ any channel noise. The EVM of a carrier within the specified offset of
 Fades
 ~~~~~
 
-A data symbol whose continual pilots fail the coherence test of iw_chest sends
-no measurement (channel estimator chapter, Measurements). During a fade the
-loops therefore receive nothing, and I, F and rho keep their values, because
-they change only on a measurement. The framer goes on framing, and the step
+A data symbol sends a loop measurement only when its continual pilots and
+those of the last measured symbol pass the coherence test of iw_chest, and
+its delay only when both bands pass (channel estimator chapter,
+Measurements). During a fade the loops therefore receive nothing, apart from
+noise alone that passes twice in a row, about once in 150,000 pairs, and I,
+F and rho keep their values, because they change only on a measurement. The
+first measurement after the signal returns is that of its second pair. The framer goes on framing, and the step
 at every period start still adds rho to tau, so the windows follow the held
 drift and the derotator the held frequency. The S and R checks of the faded
 frames fail and count. When the signal returns before the count reaches
