@@ -1129,3 +1129,142 @@ second clock after the internal reset, a write followed by a read, a clear
 meeting an increment and an update at the edge that ends a read's setup phase.
 It recomputed N_c(j), the decimation phases, the validity bound of 650 to 653
 clocks, the NCO phase and the delay table, and found them right.
+
+Ninth review: loop measurements without signal, check rule in track
+--------------------------------------------------------------------
+
+Two rules changed after the eighth review: the coherence test on the loop
+measurements of iw_chest with the noise term taken in CORDIC units (DR31,
+DR32), and the check rule in track, in which only a passed R check clears
+the failure count (DR32). One reviewer read only the requirements and the
+changed chapters (channel estimator, synchronization, interface, internal
+streams) and worked cases through them with numerical models of its own.
+Its figures are those of those models. Each finding was then checked against
+the specification, and against the RTL of iw_chest_meas and iw_sync_framer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - N1
+     - The upper continual pilots at 5.5 to 30 dB pilot SNR and the lower
+       ones noise alone (a notch on one band edge). The test on S = U + L
+       passes 90 to 100 % of pairs, and the delay change, taken from
+       arg U - arg L, is then nearly uniform over plus or minus 1.38
+       samples. The tracked offset adds it on every symbol, so both band
+       edges of the estimate are lost, and rho random-walks until the window
+       leaves the prefix.
+     - high
+     - The pair gets three tests with the same fraction, on S and on each band
+       (T_U, T_L). The tracked offset adds d only when both band tests pass,
+       and meas_o carries d only when they passed for this pair and the
+       carrier's last measured pair, and a zero delay otherwise.
+     - ``make test-chest-fade`` (one band of noise alone, either side)
+   * - N2
+     - Noise alone passes the test on 0.27 % of pairs, so a fade over a
+       frame of N_D = 252 sends a false measurement with probability 0.5,
+       which moves I by up to 0.031 spacing and rho by up to 0.02 sample
+       per symbol.
+     - medium
+     - meas_o is sent only when T_S passes for this pair and for the
+       carrier's last measured pair, which cuts noise alone from 2.7e-3 to
+       6.5e-6 of pairs, at the cost of the first measurement after a
+       fade.
+     - ``make test-chest-fade`` (isolated noise passes, Monte Carlo
+       printed)
+   * - N3
+     - A pair of one good and one faded symbol is not noise alone. Its noise
+       term is about 16 P + 32 N, so one faded data symbol in mid-frame
+       raised NOISE_VAR by about 36 dB (the top-level case), and the MMSE
+       gain stayed low for frames after the signal was back (-26.8 dB).
+     - medium
+     - A pair that fails T_S and whose energies differ by more than a
+       factor of two is left out of the noise average. Leaving out every
+       failed pair would bias the average low at low SNR. A pair that loses
+       only one band still passes T_S and is averaged, which the chapter
+       states.
+     - ``make test-chest-fade`` (NOISE_VAR within 0.26 dB across fades
+       of one and three symbols), ``make test-top-fade-short``
+   * - N4
+     - A fade of exactly one frame that starts inside an S fails that S, its
+       R and the next S, three checks, so a carrier at the reset value of
+       FAIL_LIMIT loses lock, while the chapter said a one-frame fade fails
+       two.
+     - medium
+     - The behaviour follows the rule and is kept. The chapter's table and
+       its Fades section now give both alignments, and a carrier rides out
+       every fade of up to one frame at fail_limit 4 or more.
+     - ``make test-top-fade-mid-s`` (FAIL_LIMIT 3 and 4)
+   * - N5
+     - A data symbol whose previous data symbol is missing takes the
+       cumulative phase of its previous stored symbol without the bin-shift
+       turn 64 q D over the distance between them, so after a transform
+       drop with q = 2 the symbols on both sides mix pilots of opposite
+       sign.
+     - low
+     - None in this landing. It follows a transform drop, which is
+       unreachable at the specified load, and the symbols concerned are
+       already flagged stale. Listed in the known issues.
+     - ``make test-top-fft-drop`` (stale flags only)
+   * - N6
+     - A pair that sends no measurement adds neither the drift nor the
+       frequency that the loops have not yet removed. At 50 ppm within
+       about 100 symbols of an acquisition, one faded symbol leaves the
+       tracked offset 0.115 sample short and turns the edge pilots of the
+       next three symbols by 0.043 turn. A long fade with rho not yet
+       converged drifts the window beyond the range that the R search
+       margin covers.
+     - low
+     - None in this landing. The loss lasts until the next measured pair
+       and needs a fade within the first hundred symbols of a carrier with
+       a clock offset. Listed in the known issues.
+     - none
+   * - N7
+     - The accuracy claimed for the noise term did not cover a window-offset
+       difference with a drift fraction, where the 16-bit rotation angles
+       bias the term, and the K^2 / 2 constant was given only as a decimal.
+     - low
+     - The noise case now includes a drift of 15/256 sample per symbol
+       at the top of the level range, and the chapter gives K^2 / 2 as
+       5,823,587,704 / 2^32. NOISE_VAR stays within 1 LSB^2 of the estimator
+       there, with continual pilots of up to 6,356 LSB.
+     - ``make test-chest-noise``
+   * - N8
+     - The internal streams chapter still said that iw_chest measures every
+       data symbol.
+     - low
+     - The chapter now refers to the coherence test.
+     - none, text only
+   * - N9
+     - The chapter did not say which bins the energy of R is summed over for
+       the pair R to D0, whose previous bins are the copy at s = q'.
+     - low
+     - The chapter now says that E_R is summed over R's bins at R's own
+       bin shift while S uses the copy at q'. Both are Zadoff-Chu bins of
+       unit magnitude, so the ratio of the test is the same for every q'.
+     - ``make test-chest-full``, ``make test-chest-wrap``,
+       ``make test-chest-rback`` (q' = 2), ``make test-chest-rfail``
+       (q' = -2)
+   * - N10
+     - FAIL_LIMIT 0 acting as 1 was stated only in the synchronization
+       chapter, and failed S checks have no event or counter, so a loss of
+       lock can follow fewer rsearch_fail pulses than FAIL_LIMIT.
+     - low
+     - The interface and internal streams chapters now say that 0 acts as 1,
+       and the synchronization chapter says that failed S checks are not
+       seen. No counter was added.
+     - none, text only
+
+The reviewer reproduced the pass rates of the coherence test (99.96 % at a
+pilot SNR of 5.5 dB, 77 % at 2 dB, 0.27 % for noise alone) and found no bias
+of the angles, the delay or the noise average when pairs at the threshold
+are dropped at random. It bounded the rate at which a 3 dB carrier loses
+lock under the new rule at 1.2 times the old one, from the detection and
+search figures, and found the frame-aligned cases of the check rule, a
+restart or retune during a fade, the pair R to D0 and the CORDIC units
+consistent.
