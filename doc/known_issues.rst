@@ -100,11 +100,12 @@ Missed targets
        stage 1's twiddle multiplier, not the changed butterfly),
        ``make synth-unit SYN_UNIT=sync`` +1.411 ns (in the integer offset
        search, the framer +4.670 ns) and ``make synth-unit SYN_UNIT=chest``
-       +0.023 ns. The worst path of iw_chest is the frequency
-       interpolator's turn (u_fir turn_re_q), whose RTL did not change since
-       the whole netlist gave it +0.400 ns, so the mapping of that multiply
-       varies by about 0.4 ns between runs and its margin is thin.
-       iw_chest_meas, which changed, has +3.961 ns. In iw_fe the look-ahead loops have +2.16 ns and their
+       +0.723 ns (in iw_chest_engine, iw_chest_meas +3.776 ns). The
+       frequency interpolator's turn (u_fir turn_re_q), whose RTL did not
+       change, gave +0.400 ns in the whole netlist and +0.023 ns in a
+       ``make synth-unit`` run on an intermediate RTL of this landing, so
+       the mapping of that multiply varies by up to 0.7 ns between runs and
+       its margin is thin. In iw_fe the look-ahead loops have +2.16 ns and their
        feed-forward sums +1.60 ns, but the bandpass loops of stage 1 have
        +0.94 ns, 0.06 ns short of the 1 ns margin that the look-ahead loops
        were redesigned for. They hold a 36-bit exact sum with up to seven
@@ -114,7 +115,7 @@ Missed targets
        iw_fe's clock, and the clock itself is met.
    * - Size
      - 1,043,549 cells, 60,281 flops and 34 SRAM macros in ``make synth``:
-       iw_chest 275,936 (278,866 on this landing's RTL in
+       iw_chest 275,936 (286,591 on this landing's RTL in
        ``make synth-unit``), iw_fe 261,122 (stage 1 119,928, down from 145,071
        before the look-ahead loops were redesigned), iw_sync 198,649 (197,875
        on this landing's RTL), iw_fft
