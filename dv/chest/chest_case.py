@@ -655,15 +655,8 @@ def gen_cordic(case_name, out_dir):
                     events.append((end_cycle + 1, "Y", [0, 1 + (k + 1) % 15, offset,
                                                         int(popclock)]))
         expect["trials"].append(trial)
-    events.sort(key=lambda e: (e[0], "GXYBS".index(e[1])))
-    last = max(e[0] for e in events)
-    with open(os.path.join(out_dir, "stim.txt"), "w", encoding="utf-8") as handle:
-        for cycle, kind, fields in events:
-            handle.write(f"{kind} {cycle} " + " ".join(str(int(f)) for f in fields) + "\n")
-        handle.write(f"E {last + 30000}\n")
-    with open(os.path.join(out_dir, "truth.json"), "w", encoding="utf-8") as handle:
-        json.dump({"truth": truth, "expect": expect, "case": case_name, "sets": [p["interp_set"]] * 4,
-                   "restart": {}}, handle)
+    write_stimulus(out_dir, events, {"truth": truth, "expect": expect, "case": case_name,
+                                     "sets": [p["interp_set"]] * 4, "restart": {}})
 
 
 def check_cordic(expect, meas, restarts, failures):

@@ -382,6 +382,24 @@ module iw_top_tb;
   endtask
 
   // case files
+  // clock and carrier per line, each a point at which take_snapshot reads the carrier
+  task automatic read_points(input string name, input bit watch);
+    int fd;
+    int count;
+    fd = $fopen({dir, "/", name}, "r");
+    if (fd == 0) return;
+    forever begin
+      snapshot_t item;
+      count = $fscanf(fd, "%d %d\n", item.clock, item.carrier);
+      if (count <= 0) break;
+      if (count != 2 || item.carrier < 0 || item.carrier >= int'(NumCarriers))
+        $fatal(1, "%s line %0d unreadable", name, snapshots.size());
+      item.watch = watch;
+      snapshots.push_back(item);
+    end
+    $fclose(fd);
+  endtask
+
   task automatic load_case();
     int fd;
     int count;
@@ -449,35 +467,10 @@ module iw_top_tb;
       $fclose(fd);
     end
 
-    fd = $fopen({dir, "/snapshot.txt"}, "r");
-    if (fd != 0) begin
-      forever begin
-        snapshot_t item;
-        count = $fscanf(fd, "%d %d\n", item.clock, item.carrier);
-        if (count <= 0) break;
-        if (count != 2 || item.carrier < 0 || item.carrier >= int'(NumCarriers))
-          $fatal(1, "snapshot.txt line %0d unreadable", snapshots.size());
-        item.watch = 1'b0;
-        snapshots.push_back(item);
-      end
-      $fclose(fd);
-    end
-
-    // loop values and state read during the run, in clock order with the snapshots
-    fd = $fopen({dir, "/watch.txt"}, "r");
-    if (fd != 0) begin
-      forever begin
-        snapshot_t item;
-        count = $fscanf(fd, "%d %d\n", item.clock, item.carrier);
-        if (count <= 0) break;
-        if (count != 2 || item.carrier < 0 || item.carrier >= int'(NumCarriers))
-          $fatal(1, "watch.txt line %0d unreadable", snapshots.size());
-        item.watch = 1'b1;
-        snapshots.push_back(item);
-      end
-      $fclose(fd);
-      snapshots.sort(item) with (item.clock);
-    end
+    // counter snapshots, and loop values and state read during the run, in clock order
+    read_points("snapshot.txt", 1'b0);
+    read_points("watch.txt", 1'b1);
+    snapshots.sort(item) with (item.clock);
 
     fd = $fopen({dir, "/reads.txt"}, "r");
     if (fd != 0) begin
