@@ -178,7 +178,7 @@ Features not yet built or not yet run
        symbol of each carrier.
    * - Unit coverage under 90 %
      - ``make coverage`` measures the top-level cases only. The whole RTL is
-       at 94.6 % of lines and 94.8 % of branches, and iw_ddc at 100 %, but
+       at 94.7 % of lines and 94.9 % of branches, and iw_ddc at 100 %, but
        iw_fe is at 86.9 % of lines and 83.8 % of branches and iw_fft at
        88.9 % of branches. The uncovered iw_fe groups are functions that run
        only at elaboration and that Verilator counts as lines (the digit,
