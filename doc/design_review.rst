@@ -394,8 +394,8 @@ the last column says otherwise.
      - The products enter the CORDIC whole with two guard bits, each
        micro-rotation rounds, the energy sum is scaled by K^2 / 2 into
        CORDIC units before the difference is taken, and only the small
-       noise term is scaled back. NOISE_VAR is within 1 LSB^2 or 0.7 % of
-       the estimator from -24 to -12 dBFS and 0 to 145 LSB^2 per bin.
+       noise term is scaled back. NOISE_VAR is within 1 LSB^2 of the
+       estimator from -24 to -12 dBFS and 0 to 145 LSB^2 per bin.
      - ``make test-chest-noise``, ``make test-top-noise-var``,
        ``make test-top-noise-sweep``
    * - DR32
