@@ -466,13 +466,17 @@ module iw_chest_meas
   logic [ScaleW-1:0] scale_upper_q;
   logic [ScaleW-1:0] scale_lower_q;
   logic [ScaleW-1:0] scale_total_q;
-  logic [ScaleW-1:0] coherent_floor;
-  logic [ScaleW-1:0] upper_floor;
-  logic [ScaleW-1:0] lower_floor;
   logic signed [MeasW-1:0] magnitude_upper_q, magnitude_lower_q;
   logic signed [ScaleW:0] noise_term_q;
   logic coherent_q;
   logic upper_coherent_q, lower_coherent_q;
+
+  // coherence test, the magnitude against 9 / 16 of the scaled energy sum
+  function automatic logic coherent(logic signed [MeasW-1:0] magnitude, logic [ScaleW-1:0] scaled);
+    logic [ScaleW-1:0] floor_value;
+    floor_value = ScaleW'(((ScaleW + 4)'(scaled) * (ScaleW + 4)'(CoherentNum)) >> 4);
+    return (ScaleW + 1)'(magnitude) > signed'({1'b0, floor_value});
+  endfunction
 
   assign sum_total_re = upper_re_q + lower_re_q;
   assign sum_total_im = upper_im_q + lower_im_q;
@@ -603,9 +607,9 @@ module iw_chest_meas
         StVectorSum: begin
           angle_sum_q <= cordic_angle_out;
           noise_term_q <= signed'({1'b0, scale_total_q}) - (ScaleW + 1)'(cordic_x_out);
-          coherent_q <= (ScaleW + 1)'(cordic_x_out) > signed'({1'b0, coherent_floor});
-          upper_coherent_q <= (ScaleW + 1)'(magnitude_upper_q) > signed'({1'b0, upper_floor});
-          lower_coherent_q <= (ScaleW + 1)'(magnitude_lower_q) > signed'({1'b0, lower_floor});
+          coherent_q <= coherent(cordic_x_out, scale_total_q);
+          upper_coherent_q <= coherent(magnitude_upper_q, scale_upper_q);
+          lower_coherent_q <= coherent(magnitude_lower_q, scale_lower_q);
         end
         StVectorRef: angle_sum_q <= cordic_angle_out;
         default: ;
@@ -683,11 +687,6 @@ module iw_chest_meas
   assign scale_bit = ScaleGain[scale_step_q-1'b1];
   assign scale_addend_upper = scale_bit ? (ScaleW'(scale_energy_upper_q) << (GuardW + 1)) : '0;
   assign scale_addend_lower = scale_bit ? (ScaleW'(scale_energy_lower_q) << (GuardW + 1)) : '0;
-
-  // coherence floors, 9 / 16 of the scaled energy sums
-  assign coherent_floor = ScaleW'(((ScaleW + 4)'(scale_total_q) * (ScaleW + 4)'(CoherentNum)) >> 4);
-  assign upper_floor = ScaleW'(((ScaleW + 4)'(scale_upper_q) * (ScaleW + 4)'(CoherentNum)) >> 4);
-  assign lower_floor = ScaleW'(((ScaleW + 4)'(scale_lower_q) * (ScaleW + 4)'(CoherentNum)) >> 4);
 
   // fade edge, one energy more than twice the other. A symbol's energy is below 2^36, so the
   // doubled sum keeps its top bit.
