@@ -857,15 +857,8 @@ def gen(case_name, out_dir):
     triggers.sort()
     expect["jobs"] = [[t[1], t[2], t[3], t[4]] for t in triggers]
 
-    events.sort(key=lambda e: (e[0], "GXBS".index(e[1])))
-    last = max(e[0] for e in events)
-    with open(os.path.join(out_dir, "stim.txt"), "w", encoding="utf-8") as handle:
-        for cycle, kind, fields in events:
-            handle.write(f"{kind} {cycle} " + " ".join(str(int(f)) for f in fields) + "\n")
-        handle.write(f"E {last + 30000}\n")
-    with open(os.path.join(out_dir, "truth.json"), "w", encoding="utf-8") as handle:
-        json.dump({"truth": truth, "expect": expect, "case": case_name, "sets": sets,
-                   "restart": p.get("restart", {})}, handle)
+    write_stimulus(out_dir, events, {"truth": truth, "expect": expect, "case": case_name,
+                                     "sets": sets, "restart": p.get("restart", {})})
 
 
 def check(case_name, out_dir, log):

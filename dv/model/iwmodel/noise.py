@@ -9,6 +9,7 @@ import os
 
 import numpy as np
 
+from . import budget
 from . import case as cases
 from . import float_rx
 from . import waveform as wf
@@ -32,17 +33,8 @@ REALISATION_ALLOWANCE = 0.10
 # a bin of 256 / sqrt(768) a
 BIN_GAIN = 256 / np.sqrt(wf.NUM_ACTIVE)
 
-# allocations of the noise budget for the stages ahead of the bins, at -30 dBFS; the ADC share is
-# in the model's own input
-BUDGET_LEVEL_DBFS = -30.0
-OWN_NOISE_ALLOCATED_DB = {
-    "front end, stage 1": -55.0,
-    "front end, stage 2": -55.0,
-    "fine NCO and mixer": -65.0,
-    "complex halfbands": -55.0,
-    "derotator": -50.0,
-    "FFT": -55.0,
-}
+# the noise budget's stages ahead of the bins; the ADC share is in the model's own input
+OWN_NOISE_STAGES = ("fe_stage1", "fe_stage2", "nco_mixer", "ddc_halfbands", "derotator", "fft")
 
 # a noise value is taken within four symbol periods of its second symbol (the scheduler's bound)
 # and the measurement ends about 180 clocks after the last bin
@@ -65,8 +57,8 @@ def converter_noise(adc_noise_lsb):
 
 def own_noise_bound():
     """Bin noise that the budget allows the stages up to the transform, in bin LSB^2."""
-    carrier = (BIN_GAIN * wf.ADC_FULL * 10 ** (BUDGET_LEVEL_DBFS / 20)) ** 2
-    return carrier * sum(10 ** (share / 10) for share in OWN_NOISE_ALLOCATED_DB.values())
+    carrier = (BIN_GAIN * wf.ADC_FULL * 10 ** (budget.LEVEL_DBFS / 20)) ** 2
+    return carrier * sum(10 ** (budget.ALLOCATION[stage] / 10) for stage in OWN_NOISE_STAGES)
 
 
 def channel_power(carrier):
