@@ -20,8 +20,9 @@ Failing tests
        synthesized and timed on an earlier RTL, before five changes: the
        zeros written into the transform's delays on idle clocks, the
        one-step start of the correlation filter, the simulation-only check
-       of unwritten RAM words, the noise term and coherence test of
-       iw_chest_meas and the check rule of iw_sync_framer. All but the third
+       of unwritten RAM words, the noise term and coherence tests of the
+       channel estimator (iw_chest_meas, iw_chest_cordic_iter) and the check
+       rule of iw_sync_framer. All but the third
        change logic, and ``make synth-unit`` times iw_fft, iw_sync and
        iw_chest on the RTL of this landing (see Setup margin below). The netlist has 1,043,549 cells, 60,281
        flops and 34 macros, and is timed with an ideal clock. Setup at the
@@ -32,8 +33,7 @@ Failing tests
        -0.373 ns against the macros' hold time) and top outputs against the
        0.30 ns minimum output delay. Every one of them has the setup slack
        that the layout flow's hold repair needs, and no hold buffer is placed
-       before placement. A run on the final RTL was stopped after three of the
-       seven units to free the build machine for the iw_csr layout.
+       before placement.
    * - ``make pnr PNR_UNIT=eq`` fails
      - Outside CI, first attempt. The layout of iw_eq (38,213 cells and one
        macro) has every net routed (38,313), no router DRC violation and
