@@ -100,7 +100,7 @@ Missed targets
        stage 1's twiddle multiplier, not the changed butterfly),
        ``make synth-unit SYN_UNIT=sync`` +1.411 ns (in the integer offset
        search, the framer +4.670 ns) and ``make synth-unit SYN_UNIT=chest``
-       +0.723 ns (in iw_chest_engine, iw_chest_meas +3.776 ns). The
+       +0.520 ns (in iw_chest_engine, iw_chest_meas +3.936 ns). The
        frequency interpolator's turn (u_fir turn_re_q), whose RTL did not
        change, gave +0.400 ns in the whole netlist and +0.023 ns in a
        ``make synth-unit`` run on an intermediate RTL of this landing, so
@@ -115,7 +115,7 @@ Missed targets
        iw_fe's clock, and the clock itself is met.
    * - Size
      - 1,043,549 cells, 60,281 flops and 34 SRAM macros in ``make synth``:
-       iw_chest 275,936 (286,591 on this landing's RTL in
+       iw_chest 275,936 (284,563 on this landing's RTL in
        ``make synth-unit``), iw_fe 261,122 (stage 1 119,928, down from 145,071
        before the look-ahead loops were redesigned), iw_sync 198,649 (197,875
        on this landing's RTL), iw_fft

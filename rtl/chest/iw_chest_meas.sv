@@ -670,7 +670,6 @@ module iw_chest_meas
 
   // band energy sums times K^2 / 2, lsb first, while the band sums are vectored
   logic [EnergySumW-1:0] scale_energy_upper_q, scale_energy_lower_q;
-  logic [EnergySumW-1:0] energy_now_q, energy_before_q;
   logic [ScaleStepW-1:0] scale_step_q;
   logic scale_total_next_q;
   logic scale_busy;
@@ -690,8 +689,10 @@ module iw_chest_meas
 
   // fade edge, one energy more than twice the other. A symbol's energy is below 2^36, so the
   // doubled sum keeps its top bit.
-  assign unbalanced = (energy_now_q > (energy_before_q << 1)) ||
-                      (energy_before_q > (energy_now_q << 1));
+  logic [EnergySumW-1:0] energy_now, energy_before;
+  assign energy_now = EnergySumW'(energy_upper_q) + EnergySumW'(energy_lower_q);
+  assign energy_before = EnergySumW'(done_prev.energy_upper) + EnergySumW'(done_prev.energy_lower);
+  assign unbalanced = (energy_now > (energy_before << 1)) || (energy_before > (energy_now << 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -713,8 +714,6 @@ module iw_chest_meas
     if (scale_start) begin
       scale_energy_upper_q <= EnergySumW'(energy_upper_q) + EnergySumW'(done_prev.energy_upper);
       scale_energy_lower_q <= EnergySumW'(energy_lower_q) + EnergySumW'(done_prev.energy_lower);
-      energy_now_q <= EnergySumW'(energy_upper_q) + EnergySumW'(energy_lower_q);
-      energy_before_q <= EnergySumW'(done_prev.energy_upper) + EnergySumW'(done_prev.energy_lower);
       scale_upper_q <= '0;
       scale_lower_q <= '0;
     end else if (scale_busy) begin
