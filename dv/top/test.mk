@@ -4,6 +4,11 @@ TOP_RUN := $(IW_ROOT)/dv/top/run_case.sh
 TOP_GROUP := $(IW_ROOT)/dv/top/run_group.sh
 export TOP_BUILD TOP_SIM
 
+# each case of the list as a stream case, failing after the last if any failed
+define run_cases
+rc=0; for x in $(3); do $(TOP_RUN) $(1)$$x $(2)$$x stream yes || rc=1; done; exit $$rc
+endef
+
 # frame count of the aligned four-carrier run in CI
 ALIGNED_FRAMES ?= 8
 
@@ -167,8 +172,7 @@ test-top-random-more: $(TOP_SIM) pyenv
 RANDOM_REDUCED := seed69_set3 seed6_pair seed186_three seed59_restart seed6_sco
 
 test-top-random-reduced: $(TOP_SIM) pyenv
-	rc=0; for name in $(RANDOM_REDUCED); do \
-	  $(TOP_RUN) random-$$name top_random_$$name stream yes || rc=1; done; exit $$rc
+	$(call run_cases,random-,top_random_,$(RANDOM_REDUCED))
 
 # the noiseless two-ray carrier of seed 6 with a clock offset, alone and over one frame
 test-top-random-seed6-sco: $(TOP_SIM) pyenv
@@ -220,8 +224,7 @@ test-top-first-symbols: $(TOP_SIM) pyenv
 
 # interpolation sets 0, 2 and 3 at +50 and -50 ppm against the receiver with exact timing
 test-top-sco-sets: $(TOP_SIM) pyenv
-	rc=0; for set in 0 2 3; do \
-	  $(TOP_RUN) sco-set$$set top_sco_set$$set stream yes || rc=1; done; exit $$rc
+	$(call run_cases,sco-set,top_sco_set,0 2 3)
 
 # one echo at the end of each interpolation set's delay range, noiseless
 test-top-echo-ends: $(TOP_SIM) pyenv
@@ -267,16 +270,14 @@ test-top-fade-long: $(TOP_SIM) pyenv
 # test-top-fade-a silent for one frame length from sample 576 of the S of frame 1, so that S and R
 # of frame 1 and S of frame 2 fail, at FAIL_LIMIT 3 and 4
 test-top-fade-mid-s: $(TOP_SIM) pyenv
-	rc=0; for limit in 3 4; do \
-	  $(TOP_RUN) fade-mid-s-limit$$limit top_fade_mid_s_limit$$limit stream yes || rc=1; done; exit $$rc
+	$(call run_cases,fade-mid-s-limit,top_fade_mid_s_limit,3 4)
 
 # D8, and D8 to D10, of frame 2 silent, noiseless and with 2 LSB RMS of converter noise; every data
 # symbol from frame 3 on and NOISE_VAR after the fade against its value before it
 FADE_SHORT := d8 d8_d10 d8_noise d8_d10_noise
 
 test-top-fade-short: $(TOP_SIM) pyenv
-	rc=0; for name in $(FADE_SHORT); do \
-	  $(TOP_RUN) fade-short-$$name top_fade_short_$$name stream yes || rc=1; done; exit $$rc
+	$(call run_cases,fade-short-,top_fade_short_,$(FADE_SHORT))
 
 .PHONY: test-top-fade-a test-top-fade-b test-top-fade-c test-top-fade-c-offsets test-top-fade-long \
   test-top-fade-mid-s test-top-fade-short
