@@ -97,12 +97,17 @@ def seg_frames(case, seg):
     return int(seg.get("n_frames", case["n_frames"]))
 
 
+def adc_per_sample(sco_ppm):
+    """Converter samples per carrier sample at the carrier's clock offset."""
+    return wf.OVERSAMPLE * (1 + sco_ppm * 1e-6)
+
+
 def frame_samples(seg):
-    return wf.frame_len(seg["n_data"]) * wf.OVERSAMPLE * (1 + seg["sco_ppm"] * 1e-6)
+    return wf.frame_len(seg["n_data"]) * adc_per_sample(seg["sco_ppm"])
 
 
 def symbol_samples(seg):
-    return wf.SYM_LEN * wf.OVERSAMPLE * (1 + seg["sco_ppm"] * 1e-6)
+    return wf.SYM_LEN * adc_per_sample(seg["sco_ppm"])
 
 
 def transmission_end_clock(case, seg):

@@ -143,7 +143,7 @@ def seg_noiseless(seg):
 
 
 def symbol_end_clock(seg, frame, index, sco_ppm):
-    length = wf.SYM_LEN * wf.OVERSAMPLE * (1 + sco_ppm * 1e-6)
+    length = wf.SYM_LEN * cases.adc_per_sample(sco_ppm)
     return (seg["frame_start"][frame] + (index + 3) * length) / 4
 
 
@@ -156,7 +156,7 @@ WINDOW_EARLY_CLOCKS = 40 * wf.OVERSAMPLE // 4
 
 def window_clock(seg, frame, index, sco_ppm):
     first = (index + 2) * wf.SYM_LEN + wf.CP_LEN - 16
-    return (seg["frame_start"][frame] + first * wf.OVERSAMPLE * (1 + sco_ppm * 1e-6)) / 4
+    return (seg["frame_start"][frame] + first * cases.adc_per_sample(sco_ppm)) / 4
 
 
 def in_flight_bounds(seg, last, clock, sco_ppm):

@@ -148,7 +148,7 @@ def silence(x, seg, starts):
     if fade_of(seg) is None:
         return
     span = Span(seg, len(starts))
-    scale = wf.OVERSAMPLE * (1 + seg["sco_ppm"] * 1e-6)
+    scale = cases.adc_per_sample(seg["sco_ppm"])
     begin = int(np.ceil(starts[0] + span.begin * scale))
     end = int(np.ceil(starts[0] + span.end * scale))
     x[begin:end] = 0.0
@@ -164,7 +164,7 @@ def frame_end_clock(seg, frame):
 
 def sample_clock(seg, position):
     """adc.hex line of a carrier sample counted from the first sample of frame 0."""
-    return (seg["frame_start"][0] + position * wf.OVERSAMPLE * (1 + seg["sco_ppm"] * 1e-6)) / 4
+    return (seg["frame_start"][0] + position * cases.adc_per_sample(seg["sco_ppm"])) / 4
 
 
 def faded_carrier(case):
