@@ -225,6 +225,7 @@ def rho_turns():
 def pair_terms(cur, prev, dwin_tag, from_ref, band=range(16)):
     # E_n + E_(n-1) and |S| with the documented rotation alpha_i, in double precision, over the
     # continual pilots of band
+    cur, prev = np.asarray(cur)[band], np.asarray(prev)[band]
     k = np.array(CONT_PILOTS)[band] - DC
     alpha = -k * wrap16(dwin_tag) / 256.0 / FFT_N
     if from_ref:
@@ -444,8 +445,7 @@ def gen_fade(case_name, out_dir):
             if kind == KIND_D:
                 ratios = []
                 for band in (range(16), UPPER, LOWER):
-                    energy, magnitude = pair_terms(cp[band], prev[1][band], win_tag - prev[0], m == 0,
-                                                   band)
+                    energy, magnitude = pair_terms(cp, prev[1], win_tag - prev[0], m == 0, band)
                     ratios.append(2 * magnitude / energy if energy > 0 else 0.0)
                 ratio = ratios[0]
                 if abs(ratio - COHERENT_FRACTION) < 0.005:
