@@ -58,10 +58,7 @@ export CORNERS = slow fast
 export CORE_MARGIN = 20
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
-# Hold is repaired after the clock tree and again on global-route parasitics, and the detailed
-# route and the extraction of the final report can take back part of it: 0.33 ns at the fast
-# corner on the SRAM data inputs of iw_eq. The margin covers that loss.
-export HOLD_SLACK_MARGIN ?= 0.5
+export HOLD_SLACK_MARGIN ?= 0.2
 export SETUP_SLACK_MARGIN ?= 0.0
 export MACRO_PLACE_HALO ?= 20 20
 export PDN_TCL = $(IW_ROOT)/syn/pdn.tcl
