@@ -30,6 +30,18 @@ if {$stage == "synth"} {
 
   # nets of a thousand loads and more come unbuffered from yosys, so buffer them as placement would
   repair_design
+
+  # Hold is repaired here as the layout flow repairs it after the clock tree, but without its
+  # margin, which is meant for the parasitics of a layout. Setup is timed after the buffers.
+  set fast_scene [lindex [get_scenes fast] 0]
+  set hold_ends [find_timing_paths -path_delay min -scenes $fast_scene \
+    -group_path_count 100000000 -endpoint_path_count 1 -slack_max 0 -sort_by_slack]
+  set hold_worst [expr {[llength $hold_ends] > 0 ? [[lindex $hold_ends 0] slack] : 0.0}]
+  set cells_before [llength [$block getInsts]]
+  repair_timing -hold -hold_margin 0 -setup_margin $::env(SETUP_SLACK_MARGIN)
+  set hold_buffers [expr {[llength [$block getInsts]] - $cells_before}]
+  puts "MEASURED $stage $top hold before repair [llength $hold_ends] endpoints failing, worst\
+    [format %.3f [expr {$hold_worst * 1e9}]] ns, repaired with $hold_buffers buffers"
 } elseif {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
   set_propagated_clock [all_clocks]
   read_spef $::env(RESULTS_DIR)/6_final.spef
