@@ -60,6 +60,13 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 0.2
 export SETUP_SLACK_MARGIN ?= 0.0
+
+# Hold is timed again on the extracted parasitics of the detailed route and repaired where it
+# fails (route_hold.tcl). The flow clears its own margins before that step, so they are passed on
+# under other names.
+export POST_DETAIL_ROUTE_TCL = $(IW_ROOT)/syn/route_hold.tcl
+export IW_HOLD_SLACK_MARGIN = $(HOLD_SLACK_MARGIN)
+export IW_SETUP_SLACK_MARGIN = $(SETUP_SLACK_MARGIN)
 export MACRO_PLACE_HALO ?= 20 20
 export PDN_TCL = $(IW_ROOT)/syn/pdn.tcl
 export TNS_END_PERCENT ?= 100
