@@ -2,24 +2,39 @@
 
 SYN_BUILD := $(BUILD)/syn
 PNR_BUILD := $(BUILD)/pnr
-PNR_UNIT ?= eq
+PNR_LIST ?= $(IW_ROOT)/syn/layouts.txt
+PNR_JOBS ?= 2
 
 SYN_ORFS = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
   DESIGN_CONFIG=$(IW_ROOT)/syn/config.mk WORK_HOME=$(SYN_BUILD)/orfs FLOW_VARIANT=full
 
-# A reduced-size layout names a module below the unit as its top (PNR_TOP) and, where the unit
-# overrides that module's parameters, the same values (PNR_PARAMS, as "name value ..."). The
-# layout's name is the top without its prefix unless PNR_NAME gives another.
-PNR_TOP ?= iw_$(PNR_UNIT)
+# One layout of the list is named by PNR_LAYOUT. A trial of a new top gives PNR_UNIT and, for a
+# module below the unit, PNR_TOP and the parameters that the unit sets on it (PNR_PARAMS, as
+# "name value ..."). Such a layout is named after the top without its prefix unless PNR_NAME
+# gives another.
+PNR_LAYOUT ?=
+PNR_UNIT ?=
+PNR_TOP ?= $(if $(PNR_UNIT),iw_$(PNR_UNIT))
 PNR_PARAMS ?=
 PNR_NAME ?= $(patsubst iw_%,%,$(PNR_TOP))
-PNR_SRC = $(PNR_BUILD)/$(PNR_NAME)/src
+ifneq ($(PNR_LAYOUT),)
+ifneq ($(filter pnr-layout pnr-report pnr-floorplan,$(MAKECMDGOALS)),)
+pnr_line := $(shell python3 $(IW_ROOT)/syn/pnr_layouts.py line $(PNR_LIST) $(PNR_LAYOUT))
+override PNR_NAME := $(word 1,$(pnr_line))
+override PNR_UNIT := $(word 2,$(pnr_line))
+override PNR_TOP := $(word 3,$(pnr_line))
+override PNR_PARAMS := $(wordlist 4,$(words $(pnr_line)),$(pnr_line))
+endif
+endif
+PNR_CORES ?= $(shell nproc)
+PNR_DIR = $(PNR_BUILD)/$(PNR_NAME)
+PNR_SRC = $(PNR_DIR)/src
 PNR_RESULTS = $(PNR_BUILD)/orfs/results/ihp-sg13g2/$(PNR_TOP)/$(PNR_NAME)
 PNR_ORFS = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
   DESIGN_CONFIG=$(IW_ROOT)/syn/config.mk WORK_HOME=$(PNR_BUILD)/orfs FLOW_VARIANT=$(PNR_NAME) \
-  IW_TOP=$(PNR_TOP) IW_SRC=$(PNR_SRC) VERILOG_TOP_PARAMS='$(PNR_PARAMS)'
+  IW_TOP=$(PNR_TOP) IW_SRC=$(PNR_SRC) VERILOG_TOP_PARAMS='$(PNR_PARAMS)' NUM_CORES=$(PNR_CORES)
 
-.PHONY: synth pnr pnr-report sram-check flow-home
+.PHONY: synth sram-check flow-home
 
 flow-home:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
@@ -102,38 +117,80 @@ synth-timing: flow-home
 	    echo "RESULT synth FAIL timing"; exit 1; \
 	  fi
 
-# one unit, or a module below it, through the stock flow, PNR_UNIT=fe|ddc|sync|fft|chest|eq|csr
-# The flow reads a snapshot of rtl/, taken once per layout, so that edits made while a layout runs
-# do not restart it from synthesis. PNR_FRESH=1 takes a new snapshot.
-.PHONY: pnr-src pnr-floorplan
-pnr-src: flow-home
-	mkdir -p $(PNR_BUILD)/$(PNR_NAME)
+# Every layout of the list, or those of PNR_UNIT, or the one of PNR_LAYOUT, runs PNR_JOBS at a
+# time with its share of the cores. All of them run, and the target passes only if each passes.
+.PHONY: pnr pnr-layout pnr-name pnr-src pnr-floorplan pnr-report
+pnr: flow-home
+	@mkdir -p $(PNR_BUILD)
+	@python3 $(IW_ROOT)/syn/pnr_layouts.py run $(PNR_LIST) --unit '$(PNR_UNIT)' --layout '$(PNR_LAYOUT)' \
+	  --jobs '$(PNR_JOBS)' --units '$(IW_UNITS)' --logs $(PNR_BUILD) --make '$(MAKE)'
+
+pnr_missing = $(if $(PNR_LAYOUT),no layout $(PNR_LAYOUT) in $(PNR_LIST),neither PNR_LAYOUT nor PNR_UNIT given)
+pnr-name:
+	@test -n "$(PNR_TOP)" || (echo "RESULT pnr-$(or $(PNR_LAYOUT),layout) FAIL $(pnr_missing)"; exit 1)
+	@test -n "$(filter $(PNR_UNIT),$(IW_UNITS))" || \
+	  (echo "RESULT pnr-$(PNR_NAME) FAIL PNR_UNIT=$(PNR_UNIT) is not a unit"; exit 1)
+
+# The flow reads the unit's own file list from a snapshot of rtl/, so that edits made while a
+# layout runs do not restart it from synthesis. A finished layout is reused while the hash of its
+# inputs matches, and the hash is written only once the flow has finished. PNR_FRESH=1 lays it out
+# again. The flow runs on a line of its own, because make runs every line that calls make even
+# under -n, and the snapshot must not be taken then.
+pnr_hash = python3 $(IW_ROOT)/syn/units.py layout-hash --src $(1) --flist $(2) --unit $(PNR_UNIT) \
+  --top $(PNR_TOP) --params '$(PNR_PARAMS)'
+
+pnr-layout: pnr-name flow-home
+	@mkdir -p $(PNR_DIR) && rm -f $(PNR_DIR)/run
+	@python3 $(IW_ROOT)/syn/units.py flist $(IW_ROOT)/rtl/iw_ofdm_rx.f $(PNR_UNIT) > $(PNR_DIR)/current.f && \
+	  $(call pnr_hash,$(IW_ROOT),$(PNR_DIR)/current.f) > $(PNR_DIR)/current.sha256 || \
+	  (echo "RESULT pnr-$(PNR_NAME) FAIL no hash of the inputs"; exit 1)
+	@if [ "$(PNR_FRESH)" != 1 ] && [ -f $(PNR_RESULTS)/6_final.odb ] && \
+	    cmp -s $(PNR_DIR)/inputs.sha256 $(PNR_DIR)/current.sha256; then \
+	  echo "MEASURED pnr layout $(PNR_NAME) reused, inputs $$(cut -c1-12 $(PNR_DIR)/inputs.sha256)"; \
+	else \
+	  rm -rf $(PNR_SRC) $(PNR_DIR)/inputs.sha256 $(PNR_BUILD)/orfs/*/ihp-sg13g2/$(PNR_TOP)/$(PNR_NAME); \
+	  mkdir -p $(PNR_SRC) && cp -r $(IW_ROOT)/rtl $(PNR_SRC)/ && \
+	  python3 $(IW_ROOT)/syn/units.py flist $(PNR_SRC)/rtl/iw_ofdm_rx.f $(PNR_UNIT) > $(PNR_SRC)/unit.f && \
+	  $(call pnr_hash,$(PNR_SRC),$(PNR_SRC)/unit.f) > $(PNR_DIR)/inputs.pending || \
+	  { echo "RESULT pnr-$(PNR_NAME) FAIL no snapshot of rtl/"; exit 1; }; \
+	  echo "MEASURED pnr layout $(PNR_NAME) laid out, inputs $$(cut -c1-12 $(PNR_DIR)/inputs.pending)," \
+	    "$(PNR_CORES) cores"; \
+	  touch $(PNR_DIR)/run; \
+	fi
+	@if [ -f $(PNR_DIR)/run ]; then \
+	  rm $(PNR_DIR)/run; \
+	  $(PNR_ORFS) IW_FILELIST=$(PNR_SRC)/unit.f > $(PNR_BUILD)/$(PNR_NAME).log 2>&1 || \
+	    { tail -40 $(PNR_BUILD)/$(PNR_NAME).log; echo "RESULT pnr-$(PNR_NAME) FAIL flow"; exit 1; }; \
+	  mv $(PNR_DIR)/inputs.pending $(PNR_DIR)/inputs.sha256; \
+	fi
+	@$(MAKE) --no-print-directory pnr-report
+
+pnr-src: pnr-name flow-home
+	mkdir -p $(PNR_DIR)
 	if [ "$(PNR_FRESH)" = 1 ] || [ ! -d $(PNR_SRC)/rtl ]; then \
-	  rm -rf $(PNR_SRC) $(PNR_BUILD)/orfs/*/ihp-sg13g2/$(PNR_TOP)/$(PNR_NAME); \
+	  rm -rf $(PNR_SRC) $(PNR_DIR)/inputs.sha256 $(PNR_BUILD)/orfs/*/ihp-sg13g2/$(PNR_TOP)/$(PNR_NAME); \
 	  mkdir -p $(PNR_SRC) && cp -r $(IW_ROOT)/rtl $(PNR_SRC)/; \
 	fi
-
-pnr: pnr-src
-	$(PNR_ORFS) > $(PNR_BUILD)/$(PNR_NAME).log 2>&1 || \
-	  (tail -40 $(PNR_BUILD)/$(PNR_NAME).log; echo "RESULT pnr-$(PNR_NAME) FAIL flow"; exit 1)
-	$(MAKE) --no-print-directory pnr-report
+	python3 $(IW_ROOT)/syn/units.py flist $(PNR_SRC)/rtl/iw_ofdm_rx.f $(PNR_UNIT) > $(PNR_SRC)/unit.f
 
 # synthesis and floorplan only, to check that the flow takes a layout top before a long run
 pnr-floorplan: pnr-src
-	$(PNR_ORFS) floorplan > $(PNR_BUILD)/$(PNR_NAME)_floorplan.log 2>&1 || \
+	$(PNR_ORFS) IW_FILELIST=$(PNR_SRC)/unit.f floorplan > $(PNR_BUILD)/$(PNR_NAME)_floorplan.log 2>&1 || \
 	  (tail -40 $(PNR_BUILD)/$(PNR_NAME)_floorplan.log; \
 	   echo "RESULT pnr-floorplan-$(PNR_NAME) FAIL flow"; exit 1)
 	@test -f $(PNR_RESULTS)/2_floorplan.odb || \
 	  (echo "RESULT pnr-floorplan-$(PNR_NAME) FAIL no 2_floorplan.odb"; exit 1)
 	@python3 $(IW_ROOT)/syn/pnr_floorplan.py $(PNR_NAME) $(PNR_TOP) $(PNR_BUILD)/orfs
 
-# the figures of a finished layout, read again without running the flow
+# The figures of a finished layout, read again without running the flow. A layout made before the
+# flow read the unit's own file list is read with the top's list from its snapshot.
 PNR_TIMING_LOG = $(PNR_BUILD)/$(PNR_NAME)_timing.log
-pnr-report: flow-home
+pnr-report: pnr-name flow-home
 	@test -f $(PNR_RESULTS)/6_final.odb || \
 	  (echo "RESULT pnr-$(PNR_NAME) FAIL no finished layout of $(PNR_TOP) in $(PNR_RESULTS)"; exit 1)
-	@IW_REPORT=$(PNR_BUILD)/$(PNR_NAME)_report.txt IW_STAGE=final \
-	  $(PNR_ORFS) RUN_SCRIPT=$(IW_ROOT)/syn/timing.tcl run > $(PNR_TIMING_LOG) 2>&1; \
+	@filelist=$(PNR_SRC)/unit.f; [ -f $$filelist ] || filelist=$(PNR_SRC)/rtl/iw_ofdm_rx.f; \
+	  IW_REPORT=$(PNR_BUILD)/$(PNR_NAME)_report.txt IW_STAGE=final \
+	  $(PNR_ORFS) IW_FILELIST=$$filelist RUN_SCRIPT=$(IW_ROOT)/syn/timing.tcl run > $(PNR_TIMING_LOG) 2>&1; \
 	  status=$$?; grep -E '^MEASURED ' $(PNR_TIMING_LOG); \
 	  if [ $$status != 0 ] || ! grep -q '^RESULT ' $(PNR_TIMING_LOG); then \
 	    grep '^RESULT ' $(PNR_TIMING_LOG) || tail -20 $(PNR_TIMING_LOG); \

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Unit file lists, input hashes, parameter check and netlist link of the bottom-up make synth."""
+"""Unit file lists, input hashes of make synth and make pnr, parameter check and netlist link."""
 import argparse
 import glob
 import hashlib
@@ -25,6 +25,10 @@ FLOW_INPUTS = (
     "platforms/common/lcu_kogge_stone.v",
     "platforms/ihp-sg13g2/config.mk",
 )
+
+# what a layout reads besides its sources, hashed whole
+LAYOUT_SYN_INPUTS = ("config.mk", "constraint.sdc", "keep.tcl", "pdn.tcl")
+LAYOUT_FLOW_FOLDERS = ("scripts", "platforms/common", "platforms/ihp-sg13g2")
 
 
 def unit_flist(top_list, unit):
@@ -60,34 +64,78 @@ def expand(flist, root):
     return files, incdirs
 
 
-def digest(args):
-    root = os.path.abspath(args.src)
-    files, incdirs = expand(args.flist, root)
+class Digest:
+    """SHA-256 over named pieces of content, each with its name and length."""
+
+    def __init__(self):
+        self.hasher = hashlib.sha256()
+
+    def add(self, name, data):
+        self.hasher.update(f"{name} {len(data)}\n".encode())
+        self.hasher.update(data)
+
+    def add_file(self, name, path):
+        with open(path, "rb") as handle:
+            self.add(name, handle.read())
+
+    def add_folder(self, name, folder):
+        for parent, folders, files in os.walk(folder):
+            folders[:] = sorted(entry for entry in folders if entry != "__pycache__")
+            for entry in sorted(files):
+                if entry.endswith(".pyc"):
+                    continue
+                path = os.path.join(parent, entry)
+                self.add_file(os.path.join(name, os.path.relpath(path, folder)), path)
+
+    def add_version(self, command):
+        self.add(command[0], subprocess.run(command, capture_output=True, text=True,
+                                            check=True).stdout.encode())
+
+
+def add_sources(digest, src, flist):
+    root = os.path.abspath(src)
+    files, incdirs = expand(flist, root)
     for folder in dict.fromkeys(incdirs):
         files += sorted(glob.glob(os.path.join(folder, "*.svh")))
-    hasher = hashlib.sha256()
-
-    def add(name, data):
-        hasher.update(f"{name} {len(data)}\n".encode())
-        hasher.update(data)
-
     for path in files:
-        with open(path, "rb") as handle:
-            add(os.path.relpath(path, root), handle.read())
+        digest.add_file(os.path.relpath(path, root), path)
+
+
+def synth_digest(args):
+    digest = Digest()
+    add_sources(digest, args.src, args.flist)
     syn_dir = os.path.dirname(os.path.abspath(__file__))
     syn_files = [os.path.join(syn_dir, name) for name in SYN_INPUTS]
     syn_files += sorted(glob.glob(os.path.join(syn_dir, "*.v")))
     for path in syn_files:
-        with open(path, "rb") as handle:
-            add("syn/" + os.path.basename(path), handle.read())
+        digest.add_file("syn/" + os.path.basename(path), path)
     flow = os.environ["FLOW_HOME"]
     for name in FLOW_INPUTS:
-        with open(os.path.join(flow, name), "rb") as handle:
-            add("flow/" + name, handle.read())
-    version = subprocess.run(["yosys", "-V"], capture_output=True, text=True, check=True).stdout
-    add("yosys", version.encode())
-    add("top", f"{args.top} {args.params}".encode())
-    print(hasher.hexdigest())
+        digest.add_file("flow/" + name, os.path.join(flow, name))
+    digest.add_version(["yosys", "-V"])
+    digest.add("top", f"{args.top} {args.params}".encode())
+    print(digest.hasher.hexdigest())
+    return 0
+
+
+def layout_digest(args):
+    """Everything that a layout reads, for make pnr to reuse a finished one."""
+    digest = Digest()
+    add_sources(digest, args.src, args.flist)
+    syn_dir = os.path.dirname(os.path.abspath(__file__))
+    for name in LAYOUT_SYN_INPUTS:
+        digest.add_file("syn/" + name, os.path.join(syn_dir, name))
+    flow = os.environ["FLOW_HOME"]
+    digest.add_file("flow/Makefile", os.path.join(flow, "Makefile"))
+    for name in LAYOUT_FLOW_FOLDERS:
+        digest.add_folder("flow/" + name, os.path.join(flow, name))
+    sram = os.path.join(os.environ["PDK_ROOT"], "ihp-sg13g2", "libs.ref", "sg13g2_sram")
+    for name in ("lef", "lib", "gds"):
+        digest.add_folder("sram/" + name, os.path.join(sram, name))
+    digest.add_version(["openroad", "-version"])
+    digest.add_version(["yosys", "-V"])
+    digest.add("layout", f"{args.unit} {args.top} {args.params}".encode())
+    print(digest.hasher.hexdigest())
     return 0
 
 
@@ -194,6 +242,12 @@ def main():
     command.add_argument("--flist", required=True)
     command.add_argument("--top", required=True)
     command.add_argument("--params", default="")
+    command = commands.add_parser("layout-hash")
+    command.add_argument("--src", required=True)
+    command.add_argument("--flist", required=True)
+    command.add_argument("--unit", required=True, choices=UNITS)
+    command.add_argument("--top", required=True)
+    command.add_argument("--params", default="")
     command = commands.add_parser("params")
     command.add_argument("json")
     command.add_argument("--top", default="iw_ofdm_rx")
@@ -209,7 +263,7 @@ def main():
     if args.command == "flist":
         sys.stdout.write(unit_flist(args.top_list, args.unit))
         return 0
-    return {"hash": digest, "params": params, "usage": usage, "link": link}[args.command](args)
+    return {"hash": synth_digest, "layout-hash": layout_digest, "params": params, "usage": usage, "link": link}[args.command](args)
 
 
 if __name__ == "__main__":
