@@ -67,6 +67,9 @@ export SETUP_SLACK_MARGIN ?= 0.0
 export POST_DETAIL_ROUTE_TCL = $(IW_ROOT)/syn/route_hold.tcl
 export IW_HOLD_SLACK_MARGIN = $(HOLD_SLACK_MARGIN)
 export IW_SETUP_SLACK_MARGIN = $(SETUP_SLACK_MARGIN)
-export MACRO_PLACE_HALO ?= 20 20
+
+# Facing pin edges of two macros share the channel between their halos. With 20 um each, the
+# eight symbol buffers of iw_fft left a channel too narrow for their data pins.
+export MACRO_PLACE_HALO ?= 40 40
 export PDN_TCL = $(IW_ROOT)/syn/pdn.tcl
 export TNS_END_PERCENT ?= 100

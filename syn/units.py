@@ -27,7 +27,7 @@ FLOW_INPUTS = (
 )
 
 # what a layout reads besides its sources, hashed whole
-LAYOUT_SYN_INPUTS = ("config.mk", "constraint.sdc", "keep.tcl", "pdn.tcl")
+LAYOUT_SYN_INPUTS = ("config.mk", "constraint.sdc", "keep.tcl", "pdn.tcl", "route_hold.tcl")
 LAYOUT_FLOW_FOLDERS = ("scripts", "platforms/common", "platforms/ihp-sg13g2")
 
 
