@@ -146,6 +146,20 @@ def run(args):
         print(f"MEASURED pnr layout {name} unit {unit} top {top} {passed} {reason}")
         if passed == "FAIL":
             failed.append(name)
+    # what of each unit the layouts that ran cover: the unit whole, or modules below it
+    whole, part = [], []
+    for unit in args.units.split():
+        own = [layout for layout in selected if layout[1] == unit]
+        if not own:
+            continue
+        if any(top == f"iw_{unit}" and not params for _, _, top, params in own):
+            print(f"MEASURED pnr unit {unit} laid out whole")
+            whole.append(unit)
+        else:
+            tops = ", ".join(f"{top}{' (' + params + ')' if params else ''}"
+                             for _, _, top, params in own)
+            print(f"MEASURED pnr unit {unit} laid out in part, only {tops}")
+            part.append(unit)
     problems = []
     if failed:
         problems.append(f"{len(failed)} of {len(selected)} layouts failed ({', '.join(failed)})")
@@ -158,7 +172,10 @@ def run(args):
         print(f"RESULT pnr FAIL {', '.join(problems)}")
         return 1
     count = f"{len(selected)} layout{'s' if len(selected) > 1 else ''}"
-    print(f"RESULT pnr PASS {count}{f', {scope} only' if scope else ''}")
+    cover = "; units whole: " + (", ".join(whole) or "none")
+    if part:
+        cover += "; units in part (the modules above): " + ", ".join(part)
+    print(f"RESULT pnr PASS {count}{f', {scope} only' if scope else ''}{cover}")
     return 0
 
 

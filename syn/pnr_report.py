@@ -87,6 +87,9 @@ def main():
         route_json = logs / "5_2_route.json"
         finish_json = logs / "6_report.json"
         drc_errors = metric(route_json, "detailedroute__route__drc_errors")
+        # the flow checks antennas once more after the last detailed route, the route hold step's
+        # too, and that check's count is the one that the step's metrics keep
+        antenna_nets = metric(route_json, "detailedroute__antenna__violating__nets")
         drc_markers = len(re.findall(r"^violation type:", read_text(reports / "5_route_drc.rpt"),
                                      re.MULTILINE))
         cells = metric(finish_json, "finish__design__instance__count__stdcell")
@@ -114,6 +117,7 @@ def main():
     print(f"MEASURED {name} flow worst slack setup {flow_setup:.3f} ns, hold {flow_hold:.3f} ns")
     print(f"MEASURED {name} routed nets {routed:.0f}, unrouted nets {unrouted:.0f}")
     print(f"MEASURED {name} router DRC violations {drc_errors:.0f}")
+    print(f"MEASURED {name} nets with antenna violations {antenna_nets:.0f}")
     print(f"MEASURED {name} cells {cells:.0f}, macros {macros:.0f}")
     print(f"MEASURED {name} utilization {100 * utilization:.1f} %")
 
@@ -122,6 +126,8 @@ def main():
         problems.append(f"{unrouted:.0f} unrouted nets")
     if drc_errors or drc_markers:
         problems.append(f"{drc_errors:.0f} DRC violations ({drc_markers} in the DRC report)")
+    if antenna_nets:
+        problems.append(f"{antenna_nets:.0f} nets with antenna violations")
     for (check, corner), slack in slacks.items():
         if slack < 0:
             problems.append(f"negative {check} slack at the {corner} corner")
@@ -135,7 +141,8 @@ def main():
     if problems:
         print(f"RESULT {name} FAIL {', '.join(problems)}")
         return 1
-    print(f"RESULT {name} PASS all nets routed, no DRC violation, no negative slack at either corner")
+    print(f"RESULT {name} PASS all nets routed, no DRC or antenna violation,"
+          " no negative slack at either corner")
     return 0
 
 

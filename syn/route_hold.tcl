@@ -3,7 +3,9 @@
 # Hold is repaired after the clock tree and again on global-route parasitics, but the detailed
 # route can take part of that back where the clock reaches a macro late. Here hold is timed on the
 # parasitics extracted from the routed wires, as the final report times it. Where it fails, hold
-# buffers are added with the flow's margin, placed, and their nets routed again.
+# buffers are added with the flow's margin, placed, their nets routed again, and the antennas of
+# the new wires repaired as the flow repairs them. The final report times the result again and
+# make pnr fails on any negative slack there; the figures printed here are for the log.
 define_process_corner -ext_model_index 0 X
 
 # timing reads the extracted parasitics through SPEF, as in the final report
@@ -14,24 +16,36 @@ proc iw_extract {} {
   read_spef $spef
 }
 
-proc iw_worst_hold {} {
-  set worst 1.0
+# worst slack of the constrained paths over every scene, or "" where there is none
+proc iw_worst {delay} {
+  set worst ""
   foreach scene [get_scenes *] {
-    set ends [find_timing_paths -path_delay min -scenes $scene -group_path_count 1 \
+    set ends [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1 \
       -endpoint_path_count 1 -sort_by_slack]
     foreach path_end $ends {
-      if {![$path_end is_unconstrained] && [$path_end slack] < $worst} {
-        set worst [$path_end slack]
+      if {[$path_end is_unconstrained]} {
+        continue
+      }
+      set slack [$path_end slack]
+      if {$worst == "" || $slack < $worst} {
+        set worst $slack
       }
     }
   }
   return $worst
 }
 
+proc iw_ns {slack} {
+  if {$slack == ""} {
+    return "none (no constrained path)"
+  }
+  return "[format %.3f [expr {$slack * 1e9}]] ns"
+}
+
 iw_extract
-set hold_routed [iw_worst_hold]
-puts "iw route hold: worst hold slack after detailed route [format %.3f [expr {$hold_routed * 1e9}]] ns"
-if {$hold_routed < 0} {
+set hold_routed [iw_worst min]
+puts "iw route hold: worst hold slack after detailed route [iw_ns $hold_routed]"
+if {$hold_routed != "" && $hold_routed < 0} {
   set block [ord::get_db_block]
   array set place_before {}
   foreach inst [$block getInsts] {
@@ -66,7 +80,21 @@ if {$hold_routed < 0} {
   puts "iw route hold: [array size net_done] nets routed again"
   detailed_route {*}$::all_args
 
+  # the flow's antenna loop, on the wires routed again
+  if {!$::env(SKIP_ANTENNA_REPAIR_POST_DRT) &&
+      [env_var_exists_and_non_empty MAX_REPAIR_ANTENNAS_ITER_DRT]} {
+    set antenna_iters 1
+    if {[repair_antennas]} {
+      detailed_route {*}$::all_args
+    }
+    while {[check_antennas] && $antenna_iters < $::env(MAX_REPAIR_ANTENNAS_ITER_DRT)} {
+      repair_antennas
+      detailed_route {*}$::all_args
+      incr antenna_iters
+    }
+  }
+
   iw_extract
-  puts "iw route hold: worst hold slack after the repair\
-    [format %.3f [expr {[iw_worst_hold] * 1e9}]] ns"
+  puts "iw route hold: after the repair, worst hold slack [iw_ns [iw_worst min]],\
+    worst setup slack [iw_ns [iw_worst max]]"
 }

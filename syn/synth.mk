@@ -136,8 +136,14 @@ pnr-name:
 # inputs matches, and the hash is written only once the flow has finished. PNR_FRESH=1 lays it out
 # again. The flow runs on a line of its own, because make runs every line that calls make even
 # under -n, and the snapshot must not be taken then.
+# The settings of syn/config.mk that the command line or the environment can override are hashed
+# with where they came from. The syn/ files and the flow are read live, so the hash is taken again
+# once the flow has finished, and a layout whose inputs changed while it ran is not recorded.
+PNR_SETTINGS = CORE_UTILIZATION PLACE_DENSITY HOLD_SLACK_MARGIN SETUP_SLACK_MARGIN MACRO_PLACE_HALO \
+  TNS_END_PERCENT
 pnr_hash = python3 $(IW_ROOT)/syn/units.py layout-hash --src $(1) --flist $(2) --unit $(PNR_UNIT) \
-  --top $(PNR_TOP) --params '$(PNR_PARAMS)'
+  --top $(PNR_TOP) --params '$(PNR_PARAMS)' \
+  --settings '$(foreach v,$(PNR_SETTINGS),$(v)=$(origin $(v)):$($(v)))'
 
 pnr-layout: pnr-name flow-home
 	@mkdir -p $(PNR_DIR) && rm -f $(PNR_DIR)/run
@@ -161,6 +167,9 @@ pnr-layout: pnr-name flow-home
 	  rm $(PNR_DIR)/run; \
 	  $(PNR_ORFS) IW_FILELIST=$(PNR_SRC)/unit.f > $(PNR_BUILD)/$(PNR_NAME).log 2>&1 || \
 	    { tail -40 $(PNR_BUILD)/$(PNR_NAME).log; echo "RESULT pnr-$(PNR_NAME) FAIL flow"; exit 1; }; \
+	  $(call pnr_hash,$(PNR_SRC),$(PNR_SRC)/unit.f) > $(PNR_DIR)/inputs.after && \
+	    cmp -s $(PNR_DIR)/inputs.pending $(PNR_DIR)/inputs.after || \
+	    { echo "RESULT pnr-$(PNR_NAME) FAIL its inputs changed while it ran, or were not hashed"; exit 1; }; \
 	  mv $(PNR_DIR)/inputs.pending $(PNR_DIR)/inputs.sha256; \
 	fi
 	@$(MAKE) --no-print-directory pnr-report

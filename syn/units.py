@@ -6,6 +6,7 @@ import hashlib
 import json
 import os
 import re
+import shutil
 import subprocess
 import sys
 
@@ -87,6 +88,18 @@ class Digest:
                 path = os.path.join(parent, entry)
                 self.add_file(os.path.join(name, os.path.relpath(path, folder)), path)
 
+    def add_program(self, command):
+        """The program on PATH, and where it is a wrapper that execs another file, that file too."""
+        path = shutil.which(command)
+        if path is None:
+            raise FileNotFoundError(f"no {command} on PATH")
+        self.add_file("program/" + command, path)
+        with open(path, "rb") as handle:
+            head = handle.read(4096)
+        if head.startswith(b"#!"):
+            for target in re.findall(rb"exec\s+(/\S+)", head):
+                self.add_file("program/" + command + "/exec", target.decode())
+
     def add_version(self, command):
         self.add(command[0], subprocess.run(command, capture_output=True, text=True,
                                             check=True).stdout.encode())
@@ -134,6 +147,15 @@ def layout_digest(args):
         digest.add_folder("sram/" + name, os.path.join(sram, name))
     digest.add_version(["openroad", "-version"])
     digest.add_version(["yosys", "-V"])
+    # the programs themselves and the Verilog front end that Yosys loads, as a version string may
+    # stay the same across builds
+    digest.add_program("openroad")
+    digest.add_program("yosys")
+    yosys_share = subprocess.run(["yosys-config", "--datdir"], capture_output=True, text=True,
+                                 check=True).stdout.strip()
+    digest.add_file("yosys/plugins/slang.so", os.path.join(yosys_share, "plugins", "slang.so"))
+    # settings of syn/config.mk that the command line or the environment can override
+    digest.add("settings", args.settings.encode())
     digest.add("layout", f"{args.unit} {args.top} {args.params}".encode())
     print(digest.hasher.hexdigest())
     return 0
@@ -248,6 +270,7 @@ def main():
     command.add_argument("--unit", required=True, choices=UNITS)
     command.add_argument("--top", required=True)
     command.add_argument("--params", default="")
+    command.add_argument("--settings", required=True)
     command = commands.add_parser("params")
     command.add_argument("json")
     command.add_argument("--top", default="iw_ofdm_rx")
