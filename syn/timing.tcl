@@ -32,16 +32,44 @@ if {$stage == "synth"} {
   repair_design
 
   # Hold is repaired here as the layout flow repairs it after the clock tree, but without its
-  # margin, which is meant for the parasitics of a layout. Setup is timed after the buffers.
-  set fast_scene [lindex [get_scenes fast] 0]
-  set hold_ends [find_timing_paths -path_delay min -scenes $fast_scene \
-    -group_path_count 100000000 -endpoint_path_count 1 -slack_max 0 -sort_by_slack]
-  set hold_worst [expr {[llength $hold_ends] > 0 ? [[lindex $hold_ends 0] slack] : 0.0}]
-  set cells_before [llength [$block getInsts]]
+  # margin, which is meant for the parasitics of a layout. Setup is timed after the buffers, and
+  # hold at both corners, since the macros need more hold time at the slow one.
+  array set hold_before {}
+  foreach scene [concat [get_scenes slow] [get_scenes fast]] {
+    foreach path_end [find_timing_paths -path_delay min -scenes $scene \
+        -group_path_count 100000000 -endpoint_path_count 1 -slack_max 0 -sort_by_slack] {
+      if {[$path_end is_unconstrained]} {
+        continue
+      }
+      set end_name [get_full_name [[$path_end path] pin]]
+      set slack [$path_end slack]
+      if {![info exists hold_before($end_name)] || $slack < $hold_before($end_name)} {
+        set hold_before($end_name) $slack
+      }
+    }
+  }
+  set hold_worst ""
+  foreach {end_name slack} [array get hold_before] {
+    if {$hold_worst == "" || $slack < $hold_worst} {
+      set hold_worst $slack
+    }
+  }
+  array set cell_before {}
+  foreach inst [$block getInsts] {
+    set cell_before([$inst getName]) 1
+  }
   repair_timing -hold -hold_margin 0 -setup_margin $::env(SETUP_SLACK_MARGIN)
-  set hold_buffers [expr {[llength [$block getInsts]] - $cells_before}]
-  puts "MEASURED $stage $top hold before repair [llength $hold_ends] endpoints failing, worst\
-    [format %.3f [expr {$hold_worst * 1e9}]] ns, repaired with $hold_buffers buffers"
+  # the cells that the repair added are left out of the groups and the paths between units
+  array set repair_cell {}
+  foreach inst [$block getInsts] {
+    if {![info exists cell_before([$inst getName])]} {
+      set repair_cell([string map {\\ ""} [$inst getName]]) 1
+    }
+  }
+  set hold_worst_text [expr {$hold_worst == "" ? "none" : \
+    "[format %.3f [expr {$hold_worst * 1e9}]] ns"}]
+  puts "MEASURED $stage $top hold before repair [array size hold_before] endpoints failing at the\
+    slow or fast corner, worst $hold_worst_text, repaired with [array size repair_cell] buffers"
 } elseif {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
   set_propagated_clock [all_clocks]
   read_spef $::env(RESULTS_DIR)/6_final.spef
@@ -120,6 +148,9 @@ foreach inst [$block getInsts] {
     continue
   }
   set name [string map {\\ ""} [$inst getName]]
+  if {[info exists repair_cell($name)]} {
+    continue
+  }
   foreach group [groups_of $name] {
     if {![info exists cells($group)]} {
       set cells($group) 0
@@ -335,6 +366,9 @@ if {$depth == 2} {
     # every output of the driving cell, because a path through another output can reach other
     # units only through a net that is in the set as well
     lassign $driver unit instance_name
+    if {[info exists repair_cell($instance_name)]} {
+      continue
+    }
     if {$unit != "(ports)" && ![info exists driver_seen($instance_name)]} {
       set driver_seen($instance_name) 1
       set instance [sta::find_instance $instance_name]
@@ -397,45 +431,45 @@ if {$depth == 2} {
   }
 }
 
-# whole design at both corners after layout, and its routing
+# whole design at both corners, and after layout its routing
 set timing_ok [expr {[llength $failing_paths] == 0}]
-if {$stage != "synth"} {
-  # find_timing_paths returns the worst path of each path group in the order of the groups, so
-  # the list is sorted by slack. Without the sort the first group (asynchronous, the recovery and
-  # removal checks) stood in for the whole design.
-  foreach {name scene delay} [list "setup slow" $slow max "setup fast" $fast max \
-      "hold slow" $slow min "hold fast" $fast min] {
-    set path_ends [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1 \
-      -endpoint_path_count 1 -sort_by_slack]
-    if {[llength $path_ends] == 0} {
-      fail "no $name path"
+# find_timing_paths returns the worst path of each path group in the order of the groups, so
+# the list is sorted by slack. Without the sort the first group (asynchronous, the recovery and
+# removal checks) stood in for the whole design.
+foreach {name scene delay} [list "setup slow" $slow max "setup fast" $fast max \
+    "hold slow" $slow min "hold fast" $fast min] {
+  set path_ends [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1 \
+    -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $path_ends] == 0} {
+    fail "no $name path"
+  }
+  set slack ""
+  foreach path_end $path_ends {
+    if {[$path_end is_unconstrained]} {
+      continue
     }
-    set slack ""
-    foreach path_end $path_ends {
-      if {[$path_end is_unconstrained]} {
-        continue
-      }
-      set group_slack [$path_end slack]
-      set end_name [get_full_name [[$path_end path] pin]]
-      if {![string is double -strict $group_slack] || abs($group_slack) > 1e-6} {
-        fail "undefined $name slack at $end_name"
-      }
-      puts $report "$name group worst slack [ns $group_slack] ns, [$path_end check_role] at $end_name"
-      if {$slack == "" || $group_slack < $slack} {
-        set slack $group_slack
-        set worst_name "[$path_end check_role] at $end_name"
-      }
+    set group_slack [$path_end slack]
+    set end_name [get_full_name [[$path_end path] pin]]
+    if {![string is double -strict $group_slack] || abs($group_slack) > 1e-6} {
+      fail "undefined $name slack at $end_name"
     }
-    if {$slack == ""} {
-      fail "no constrained $name path"
-    }
-    puts "MEASURED $stage $top $name worst slack [ns $slack] ns, $worst_name"
-    puts $report "$name worst slack [ns $slack] ns"
-    if {$slack < 0} {
-      set timing_ok 0
+    puts $report "$name group worst slack [ns $group_slack] ns, [$path_end check_role] at $end_name"
+    if {$slack == "" || $group_slack < $slack} {
+      set slack $group_slack
+      set worst_name "[$path_end check_role] at $end_name"
     }
   }
+  if {$slack == ""} {
+    fail "no constrained $name path"
+  }
+  puts "MEASURED $stage $top $name worst slack [ns $slack] ns, $worst_name"
+  puts $report "$name worst slack [ns $slack] ns"
+  if {$slack < 0} {
+    set timing_ok 0
+  }
+}
 
+if {$stage != "synth"} {
   # a signal net of two pins or more without wires is unrouted
   set routed 0
   set unrouted 0
