@@ -21,10 +21,15 @@ add_pdn_stripe -grid {grid} -layer {TopMetal2} -width {2.200} -pitch {75.6} -off
 add_pdn_connect -grid {grid} -layers {Metal1 TopMetal1}
 add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
 
-# the macros bring VDD!, VDDARRAY! and VSS! up on Metal4, joined by Metal5 stripes
+# The macros bring VDD!, VDDARRAY! and VSS! up on Metal4, joined by Metal5 stripes. The core
+# grid's TopMetal1 stripes stop at a macro's grid, so the macro grid has TopMetal1 stripes of its
+# own on the same pitch, which reach the core grid through its TopMetal2 stripes. Without them
+# the Metal5 stripes of a macro away from the core ring were left unconnected (PSM-0069 in the
+# final report of the iw_fft symbol buffers).
 define_pdn_grid -macro -default -name {sram} -voltage_domains {CORE} -halo {2.0} \
   -grid_over_boundary
 add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.0} -pitch {20.0} -offset {5.0}
 add_pdn_connect -grid {sram} -layers {Metal4 Metal5}
 add_pdn_connect -grid {sram} -layers {Metal5 TopMetal1}
-add_pdn_connect -grid {sram} -layers {Metal5 TopMetal2}
+add_pdn_stripe -grid {sram} -layer {TopMetal1} -width {2.200} -pitch {75.6} -offset {13.600}
+add_pdn_connect -grid {sram} -layers {TopMetal1 TopMetal2}

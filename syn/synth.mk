@@ -137,13 +137,15 @@ pnr-name:
 # again. The flow runs on a line of its own, because make runs every line that calls make even
 # under -n, and the snapshot must not be taken then.
 # The settings of syn/config.mk that the command line or the environment can override are hashed
-# with where they came from. The syn/ files and the flow are read live, so the hash is taken again
+# with where they came from, and so are the other variables of the command line (but the layout's
+# own PNR_ ones and BUILD) and the flow's variables in the environment. The syn/ files and the flow are read live, so the hash is taken again
 # once the flow has finished, and a layout whose inputs changed while it ran is not recorded.
 PNR_SETTINGS = CORE_UTILIZATION PLACE_DENSITY HOLD_SLACK_MARGIN SETUP_SLACK_MARGIN MACRO_PLACE_HALO \
   TNS_END_PERCENT
 pnr_hash = python3 $(IW_ROOT)/syn/units.py layout-hash --src $(1) --flist $(2) --unit $(PNR_UNIT) \
   --top $(PNR_TOP) --params '$(PNR_PARAMS)' \
-  --settings '$(foreach v,$(PNR_SETTINGS),$(v)=$(origin $(v)):$($(v)))'
+  --settings '$(foreach v,$(PNR_SETTINGS),$(v)=$(origin $(v)):$($(v)))' \
+  --command-vars '$(filter-out PNR_% BUILD=%,$(-*-command-variables-*-))'
 
 pnr-layout: pnr-name flow-home
 	@mkdir -p $(PNR_DIR) && rm -f $(PNR_DIR)/run

@@ -88,17 +88,17 @@ class Digest:
                 path = os.path.join(parent, entry)
                 self.add_file(os.path.join(name, os.path.relpath(path, folder)), path)
 
-    def add_program(self, command):
-        """The program on PATH, and where it is a wrapper that execs another file, that file too."""
-        path = shutil.which(command)
-        if path is None:
-            raise FileNotFoundError(f"no {command} on PATH")
-        self.add_file("program/" + command, path)
+    def add_program(self, name, path):
+        """A program, and where it is a script that execs another file, that file too."""
+        self.add_file("program/" + name, path)
         with open(path, "rb") as handle:
             head = handle.read(4096)
         if head.startswith(b"#!"):
-            for target in re.findall(rb"exec\s+(/\S+)", head):
-                self.add_file("program/" + command + "/exec", target.decode())
+            targets = re.findall(rb"exec\s+(/\S+)", head)
+            if not targets:
+                raise ValueError(f"{path} is a script that execs no file by its full path")
+            for target in targets:
+                self.add_file("program/" + name + "/exec", target.decode())
 
     def add_version(self, command):
         self.add(command[0], subprocess.run(command, capture_output=True, text=True,
@@ -147,15 +147,27 @@ def layout_digest(args):
         digest.add_folder("sram/" + name, os.path.join(sram, name))
     digest.add_version(["openroad", "-version"])
     digest.add_version(["yosys", "-V"])
-    # the programs themselves and the Verilog front end that Yosys loads, as a version string may
-    # stay the same across builds
-    digest.add_program("openroad")
-    digest.add_program("yosys")
+    # the programs that the flow runs (found as the flow's variables.mk finds them) and the
+    # Verilog front end that Yosys loads, as a version string may stay the same across builds
+    tools = os.path.join(flow, "..", "tools", "install")
+    for name, default in (("openroad", os.path.join(tools, "OpenROAD", "bin", "openroad")),
+                          ("yosys", os.path.join(tools, "yosys", "bin", "yosys"))):
+        path = os.environ.get(f"{name.upper()}_EXE") \
+            or (shutil.which(name) if os.environ.get("IN_NIX_SHELL") else default)
+        if not path or not os.path.isfile(path):
+            raise FileNotFoundError(f"no {name} for the flow ({path})")
+        digest.add_program(name, path)
     yosys_share = subprocess.run(["yosys-config", "--datdir"], capture_output=True, text=True,
                                  check=True).stdout.strip()
     digest.add_file("yosys/plugins/slang.so", os.path.join(yosys_share, "plugins", "slang.so"))
-    # settings of syn/config.mk that the command line or the environment can override
+    # settings of syn/config.mk that the command line or the environment can override, the other
+    # variables given on the command line, and every variable of the flow in the environment
     digest.add("settings", args.settings.encode())
+    digest.add("command", args.command_vars.encode())
+    with open(os.path.join(flow, "scripts", "variables.yaml"), encoding="utf-8") as handle:
+        flow_vars = set(re.findall(r"^([A-Z][A-Z0-9_]*):", handle.read(), re.MULTILINE))
+    for name in sorted(flow_vars & set(os.environ)):
+        digest.add("env/" + name, os.environ[name].encode())
     digest.add("layout", f"{args.unit} {args.top} {args.params}".encode())
     print(digest.hasher.hexdigest())
     return 0
@@ -271,6 +283,7 @@ def main():
     command.add_argument("--top", required=True)
     command.add_argument("--params", default="")
     command.add_argument("--settings", required=True)
+    command.add_argument("--command-vars", required=True)
     command = commands.add_parser("params")
     command.add_argument("json")
     command.add_argument("--top", default="iw_ofdm_rx")
