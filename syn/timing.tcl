@@ -4,6 +4,21 @@ source $::env(SCRIPTS_DIR)/load.tcl
 set stage $::env(IW_STAGE)
 set top $::env(DESIGN_NAME)
 
+# first line that is in one sorted list and not in the other
+proc first_difference {a b} {
+  foreach line $a {
+    if {[lsearch -exact $b $line] < 0} {
+      return [list "carried: $line"]
+    }
+  }
+  foreach line $b {
+    if {[lsearch -exact $a $line] < 0} {
+      return [list "project: $line"]
+    }
+  }
+  return [list "the same lines, repeated a different number of times"]
+}
+
 # A figure that cannot be had ends the run, so that it is never shown as a zero or left out.
 proc fail {message} {
   puts "RESULT $::stage $::top FAIL $message"
@@ -17,6 +32,36 @@ if {$stage == "synth"} {
 }
 set block [ord::get_db_block]
 set report [open $::env(IW_REPORT) w]
+
+# The clock, its uncertainties, the port delays, the drive and the load are those of
+# syn/constraint.sdc: the constraints that the database carries are written out, the project's
+# are read on top of them and written again, and the two must agree line for line.
+proc constraint_lines {file} {
+  set lines {}
+  set handle [open $file]
+  foreach line [split [string map [list "\\\n" " "] [read $handle]] "\n"] {
+    if {[regexp {^(create_clock|set_clock_uncertainty|set_(input|output)_delay|set_load)\M} $line]
+        || [regexp {^(set_driving_cell|set_input_transition)\M} $line]} {
+      lappend lines $line
+    }
+  }
+  close $handle
+  return [lsort $lines]
+}
+write_sdc -no_timestamp $::env(IW_REPORT).carried.sdc
+read_sdc $::env(IW_ROOT)/syn/constraint.sdc
+write_sdc -no_timestamp $::env(IW_REPORT).project.sdc
+set carried [constraint_lines $::env(IW_REPORT).carried.sdc]
+set project [constraint_lines $::env(IW_REPORT).project.sdc]
+if {[llength $project] == 0 || [lsearch -glob $project create_clock*] < 0} {
+  fail "no clock in the constraints of syn/constraint.sdc"
+}
+if {$carried != $project} {
+  set differ [lindex [first_difference $carried $project] 0]
+  fail "constraints of the database differ from syn/constraint.sdc, first at: $differ"
+}
+puts "MEASURED $stage $top constraints equal to syn/constraint.sdc,\
+  [llength $project] clock, delay, drive and load lines"
 
 # Before placement the synchronized reset is one unbuffered net of many thousand loads, so paths
 # from it are left out and recovery and removal are not checked. Placement buffers it.
