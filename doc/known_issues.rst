@@ -95,15 +95,15 @@ Features not yet built or not yet run
    * - ``make pnr`` on this landing's flow
      - ``make pnr`` was not run to its end on this landing's flow: its
        layouts were run one by one with ``make pnr-layout PNR_LAYOUT=name``,
-       the target that it runs for each. csr, fft_symbuf, sync_framer,
-       ddc_hb1 and fe_serial pass. eq (iw_eq whole, 3 cores) and chest_meas
-       (iw_chest_meas, 2 cores) were still in the detailed route after
-       3 h 25 min, with four to five layouts and ``make synth`` sharing the
-       eight cores. The eq route had ended its 64 iterations with one
+       the target that it runs for each. csr, fft_symbuf, chest_meas,
+       sync_framer, ddc_hb1 and fe_serial pass. eq (iw_eq whole, 3 cores)
+       was still in the detailed route after 4 h 20 min, with up to five
+       layouts and ``make synth`` sharing the eight cores. The eq route had ended its 64 iterations with one
        violation left and was in the antenna repair; whether the router
        clears it there is not known, and a violation left fails the layout.
-       chest_meas had routed with no violation and was in the antenna
-       repair. The flow's inputs
+       So whether iw_eq now meets hold at its macro inputs, as chest_meas
+       does after the route hold step repaired -0.167 ns there, is not
+       known either. The flow's inputs
        changed after the first layouts of this landing (the macro power
        grid, below under make pnr for every unit), and all seven layouts
        were started again after that change.
